@@ -1,0 +1,417 @@
+// =============================================================================
+// sst_pkg.sv : shared types, widths and helper functions
+// =============================================================================
+
+package sst_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build limits
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_CORES      = 16;
+  localparam int unsigned MAX_SLICES     = 4;
+  localparam int unsigned MAX_WALKERS    = 8;
+  localparam int unsigned MAX_L1         = 2 * MAX_CORES;
+  localparam int unsigned L1_ID_W        = 5;
+  localparam int unsigned SLICE_ID_W     = 2;
+  localparam int unsigned WALKER_ID_W    = 3;
+
+  // ---------------------------------------------------------------------------
+  // Address widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VA_W           = 64;
+  localparam int unsigned PA_W           = 56;
+  localparam int unsigned PPN_W          = 44;
+  localparam int unsigned OFFSET_W       = 12;
+  localparam int unsigned VPN_W          = 38;  // covers Sv48 VA and Sv48x4 GPA
+  localparam int unsigned LEVEL_BITS     = 9;
+  localparam int unsigned ASID_W         = 16;
+  localparam int unsigned VMID_W         = 14;
+
+  // ---------------------------------------------------------------------------
+  // Lookup port
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TAG_W          = 4;
+  localparam int unsigned N_TAGS         = 1 << TAG_W;
+
+  // ---------------------------------------------------------------------------
+  // L1 TLB
+  // ---------------------------------------------------------------------------
+  localparam int unsigned L1_ENTRIES     = 48;
+  localparam int unsigned L1_MISS        = 4;
+  localparam int unsigned MISS_ID_W      = 2;
+  localparam int unsigned DEST_W         = MAX_L1 * L1_MISS;
+
+  // ---------------------------------------------------------------------------
+  // L2 slice
+  // ---------------------------------------------------------------------------
+  localparam int unsigned L2_4K_SETS     = 128;
+  localparam int unsigned L2_4K_WAYS     = 8;
+  localparam int unsigned L2_2M_SETS     = 32;
+  localparam int unsigned L2_1G_SETS     = 16;
+  localparam int unsigned L2_512G_SETS   = 16;
+  localparam int unsigned L2_SP_WAYS     = 4;
+  localparam int unsigned N_MSHR         = 16;
+  localparam int unsigned MSHR_ID_W      = 4;
+  localparam int unsigned VM_TABLE_SIZE  = 32;
+  localparam int unsigned VM_TAG_W       = 5;
+
+  // ---------------------------------------------------------------------------
+  // Memory port
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AXI_ID_W       = 4;
+  localparam int unsigned AXI_DATA_W     = 64;
+  localparam int unsigned AXI_ADDR_W     = PA_W;
+  localparam int unsigned PTE_W          = 64;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AD_RETRY_W     = 8;
+  localparam int unsigned AD_RETRY_RESET = 16;
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ACCESS_LOAD  = 2'd0,
+    ACCESS_STORE = 2'd1,
+    ACCESS_FETCH = 2'd2
+  } sst_access_e;
+
+  typedef enum logic {
+    PRIV_U = 1'b0,
+    PRIV_S = 1'b1
+  } sst_priv_e;
+
+  // satp, vsatp and hgatp MODE, recoded; 3 is never sent
+  typedef enum logic [1:0] {
+    MODE_BARE = 2'd0,
+    MODE_SV39 = 2'd1,
+    MODE_SV48 = 2'd2
+  } sst_mode_e;
+
+  typedef enum logic [1:0] {
+    LEVEL_4K   = 2'd0,
+    LEVEL_2M   = 2'd1,
+    LEVEL_1G   = 2'd2,
+    LEVEL_512G = 2'd3
+  } sst_level_e;
+
+  typedef enum logic [1:0] {
+    FAULT_NONE       = 2'd0,
+    FAULT_PAGE       = 2'd1,
+    FAULT_GUEST_PAGE = 2'd2,
+    FAULT_ACCESS     = 2'd3
+  } sst_fault_e;
+
+  typedef enum logic [1:0] {
+    LOOKUP_HIT   = 2'd0,
+    LOOKUP_MISS  = 2'd1,
+    LOOKUP_RETRY = 2'd2,
+    LOOKUP_FAULT = 2'd3
+  } sst_lookup_status_e;
+
+  typedef enum logic [2:0] {
+    FENCE_VS_VA_ASID = 3'd0,
+    FENCE_VS_ASID    = 3'd1,
+    FENCE_VS_VA      = 3'd2,
+    FENCE_VS_ALL     = 3'd3,
+    FENCE_G_GPA      = 3'd4,
+    FENCE_G_VMID     = 3'd5,
+    FENCE_G_ALL      = 3'd6
+  } sst_fence_kind_e;
+
+  typedef enum logic [1:0] {
+    MEM_READ       = 2'd0,
+    MEM_READ_EXCL  = 2'd1,
+    MEM_WRITE_EXCL = 2'd2
+  } sst_mem_op_e;
+
+  typedef enum logic [1:0] {
+    MEM_WR_DONE      = 2'd0,
+    MEM_WR_EXCL_FAIL = 2'd1,
+    MEM_WR_ERROR     = 2'd2
+  } sst_mem_wr_status_e;
+
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // ---------------------------------------------------------------------------
+  // Translation context and access attributes
+  // ---------------------------------------------------------------------------
+  // virt clear: s1 fields come from satp and the g fields are ignored
+  typedef struct packed {
+    logic              virt;
+    sst_mode_e         s1_mode;
+    logic [ASID_W-1:0] asid;
+    logic [PPN_W-1:0]  s1_root;
+    sst_mode_e         g_mode;
+    logic [VMID_W-1:0] vmid;
+    logic [PPN_W-1:0]  g_root;
+  } sst_ctx_t;
+
+  typedef struct packed {
+    sst_access_e access;
+    sst_priv_e   priv;
+    logic        s1_sum;
+    logic        s1_mxr;
+    logic        g_mxr;
+  } sst_attr_t;
+
+  // ---------------------------------------------------------------------------
+  // Core lookup port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [VA_W-1:0]  va;
+    sst_attr_t        attr;
+    sst_ctx_t         ctx;
+  } sst_lookup_req_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    sst_lookup_status_e status;
+    sst_fault_e         fault;
+    logic [PPN_W-1:0]   ppn;
+    sst_level_e         level;
+    logic [PA_W-1:0]    fault_gpa;
+    logic               fault_implicit;
+  } sst_lookup_rsp_t;
+
+  typedef struct packed {
+    logic [N_TAGS-1:0]             tags;
+    sst_fault_e [N_TAGS-1:0]       fault;
+    logic [PPN_W-1:0]              ppn;
+    sst_level_e                    level;
+    logic [PA_W-1:0]               fault_gpa;
+    logic                          fault_implicit;
+  } sst_completion_t;
+
+  // ---------------------------------------------------------------------------
+  // Fence port and invalidation message
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    sst_fence_kind_e   kind;
+    logic              virt;
+    logic [VMID_W-1:0] vmid;
+    logic              all_vmids;
+    logic [ASID_W-1:0] asid;
+    logic [VA_W-1:0]   addr;
+  } sst_fence_t;
+
+  // ---------------------------------------------------------------------------
+  // Leaf translation and walk result
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+    logic u;
+    logic g;
+    logic a;
+    logic d;
+  } sst_perm_t;
+
+  // ppn and gppn are those of the 4 KiB page that holds the request's VPN
+  typedef struct packed {
+    logic [PPN_W-1:0] ppn;
+    sst_level_e       level;
+    sst_level_e       s1_level;
+    sst_level_e       g_level;
+    sst_perm_t        s1_perm;
+    sst_perm_t        g_perm;
+    logic [PPN_W-1:0] gppn;
+  } sst_leaf_t;
+
+  typedef struct packed {
+    sst_fault_e      fault;
+    logic [PA_W-1:0] fault_gpa;
+    logic            fault_implicit;
+    sst_leaf_t       leaf;
+  } sst_result_t;
+
+  // ---------------------------------------------------------------------------
+  // L1 to slice request and slice responses
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [L1_ID_W-1:0]   l1;
+    logic [MISS_ID_W-1:0] entry;
+    logic [VPN_W-1:0]     vpn;
+    sst_attr_t            attr;
+    sst_ctx_t             ctx;
+  } sst_l2_req_t;
+
+  typedef struct packed {
+    logic        retry;
+    sst_result_t result;
+  } sst_l2_rsp_t;
+
+  typedef struct packed {
+    logic [L1_ID_W-1:0]   l1;
+    logic [MISS_ID_W-1:0] entry;
+    sst_l2_rsp_t          rsp;
+  } sst_lookup_lane_t;
+
+  typedef struct packed {
+    logic [DEST_W-1:0] dest;
+    sst_l2_rsp_t       rsp;
+  } sst_cpl_lane_t;
+
+  // ---------------------------------------------------------------------------
+  // Slice to walker pool
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SLICE_ID_W-1:0] slice;
+    logic [MSHR_ID_W-1:0]  mshr;
+    logic [VPN_W-1:0]      vpn;
+    sst_attr_t             attr;
+    sst_ctx_t              ctx;
+  } sst_walk_req_t;
+
+  // rewalk: the A/D exclusive hit the retry limit, so the MSHR walks again
+  typedef struct packed {
+    logic [SLICE_ID_W-1:0] slice;
+    logic [MSHR_ID_W-1:0]  mshr;
+    logic                  rewalk;
+    sst_result_t           result;
+  } sst_walk_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Walker pool to memory port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [WALKER_ID_W-1:0] walker;
+    sst_mem_op_e            op;
+    logic [PA_W-1:0]        addr;
+    logic [PTE_W-1:0]       wdata;
+  } sst_mem_req_t;
+
+  typedef struct packed {
+    logic [WALKER_ID_W-1:0] walker;
+    logic                   excl;
+    logic [PTE_W-1:0]       rdata;
+    logic                   error;
+  } sst_mem_rd_rsp_t;
+
+  typedef struct packed {
+    logic [WALKER_ID_W-1:0] walker;
+    sst_mem_wr_status_e     status;
+  } sst_mem_wr_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register block
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  l2_enable;
+    logic                  vs_cache_enable;
+    logic                  g_cache_enable;
+    logic                  ptp_cache_enable;
+    logic                  hw_ad_enable;
+    logic                  fault_log_enable;
+    logic [AD_RETRY_W-1:0] ad_retry_limit;
+  } sst_cfg_t;
+
+  localparam sst_cfg_t CFG_RESET = '{
+    l2_enable:        1'b1,
+    vs_cache_enable:  1'b1,
+    g_cache_enable:   1'b1,
+    ptp_cache_enable: 1'b1,
+    hw_ad_enable:     1'b1,
+    fault_log_enable: 1'b1,
+    ad_retry_limit:   AD_RETRY_W'(AD_RETRY_RESET)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Context normalization
+  // ---------------------------------------------------------------------------
+  // Host requests carry don't-care G-stage fields. Zeroing them keeps every
+  // tag compare, merge and hash exact.
+  function automatic sst_ctx_t sst_ctx_normalize(sst_ctx_t ctx);
+    sst_ctx_t normalized;
+    normalized = ctx;
+    if (!ctx.virt) begin
+      normalized.g_mode = MODE_BARE;
+      normalized.vmid   = '0;
+      normalized.g_root = '0;
+    end
+    if (normalized.s1_mode == MODE_BARE) begin
+      normalized.asid    = '0;
+      normalized.s1_root = '0;
+    end
+    if (normalized.g_mode == MODE_BARE) normalized.g_root = '0;
+    return normalized;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slice hash
+  // ---------------------------------------------------------------------------
+  // Folds VPN[17:14], VPN[29:26] and the VMID into four bits. No array set
+  // index uses these VPN bits, so every set of every slice stays in use.
+  function automatic logic [3:0] sst_slice_fold(logic [VPN_W-1:0] vpn, logic [VMID_W-1:0] vmid);
+    return vpn[17:14] ^ vpn[29:26] ^ vmid[3:0] ^ vmid[7:4] ^ vmid[11:8] ^ {2'b00, vmid[13:12]};
+  endfunction
+
+  // three-slice table, 6/5/5 split
+  localparam logic [31:0] SLICE3_TABLE = {
+    2'd0, 2'd2, 2'd1, 2'd0, 2'd2, 2'd1, 2'd0, 2'd2,
+    2'd1, 2'd0, 2'd2, 2'd1, 2'd0, 2'd2, 2'd1, 2'd0
+  };
+
+  function automatic logic [SLICE_ID_W-1:0] sst_slice_of(logic [VPN_W-1:0] vpn, logic [VMID_W-1:0] vmid,
+                                                        int unsigned n_slices);
+    logic [3:0] fold;
+    fold = sst_slice_fold(vpn, vmid);
+    case (n_slices)
+      1:       return '0;
+      2:       return {1'b0, ^fold};
+      3:       return SLICE3_TABLE[2*fold+:2];
+      default: return fold[1:0] ^ fold[3:2];
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Permission check of one access against a leaf
+  // ---------------------------------------------------------------------------
+  // A Bare stage passes. A and D are not checked here because a clear bit
+  // sends the access back to a walk rather than raising a fault.
+  function automatic sst_fault_e sst_check_access(sst_attr_t attr, sst_ctx_t ctx, sst_leaf_t leaf);
+    logic s1_ok;
+    logic g_ok;
+    logic s1_user_ok;
+
+    // first stage
+    if (leaf.s1_perm.u) s1_user_ok = (attr.priv == PRIV_U) || (attr.s1_sum && attr.access != ACCESS_FETCH);
+    else                s1_user_ok = (attr.priv == PRIV_S);
+    case (attr.access)
+      ACCESS_LOAD:  s1_ok = leaf.s1_perm.r || (attr.s1_mxr && leaf.s1_perm.x);
+      ACCESS_STORE: s1_ok = leaf.s1_perm.w;
+      default:      s1_ok = leaf.s1_perm.x;
+    endcase
+    s1_ok = (s1_ok && s1_user_ok) || (ctx.s1_mode == MODE_BARE);
+
+    // G stage, where every guest access counts as a user access
+    case (attr.access)
+      ACCESS_LOAD:  g_ok = leaf.g_perm.r || (attr.g_mxr && leaf.g_perm.x);
+      ACCESS_STORE: g_ok = leaf.g_perm.w;
+      default:      g_ok = leaf.g_perm.x;
+    endcase
+    g_ok = (g_ok && leaf.g_perm.u) || !ctx.virt || (ctx.g_mode == MODE_BARE);
+
+    if (!s1_ok)     return FAULT_PAGE;
+    else if (!g_ok) return FAULT_GUEST_PAGE;
+    else            return FAULT_NONE;
+  endfunction
+
+  // A set in every active stage, and D too for a store
+  function automatic logic sst_ad_ok(sst_access_e access, sst_ctx_t ctx, sst_leaf_t leaf);
+    logic s1_bare;
+    logic g_bare;
+    s1_bare = (ctx.s1_mode == MODE_BARE);
+    g_bare  = !ctx.virt || (ctx.g_mode == MODE_BARE);
+    return (s1_bare || (leaf.s1_perm.a && (access != ACCESS_STORE || leaf.s1_perm.d)))
+        && (g_bare  || (leaf.g_perm.a  && (access != ACCESS_STORE || leaf.g_perm.d)));
+  endfunction
+
+endpackage
