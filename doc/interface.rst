@@ -1,0 +1,539 @@
+=====================================
+Seedsnipe-TLB interface specification
+=====================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+Seedsnipe-TLB translates the virtual addresses of a cluster of RV64 cores that
+run under a hypervisor. Each core has an instruction port and a data port, each
+served by its own L1 TLB. Misses cross a request crossbar to one of the L2 TLB
+slices, and L2 misses go to a shared pool of page-table walkers that read
+memory through one AXI4 master port. A shootdown ring carries invalidations to
+every L1 pair, every slice and the walker pool, and an APB4 register block
+holds enables, the fault log and the shootdown domains.
+
+Translation follows the RISC-V privileged architecture: Sv39 and Sv48 for a
+single stage, and VS-stage Sv39 or Sv48 over G-stage Sv39x4 or Sv48x4 for the
+hypervisor extension. This document states everything that is visible at the
+ports. Where the privileged architecture already fixes a behaviour, it is not
+repeated here.
+
+Build parameters
+================
+
+The block is built with the parameters below. The default build uses the
+maximum of each, and every value in the range is supported.
+
+=============  =======  =======  =================================
+Parameter      Range    Default  Meaning
+=============  =======  =======  =================================
+``N_CORES``    4 to 16  16       cores, each with two lookup ports
+``N_SLICES``   1 to 4   4        L2 TLB slices
+``N_WALKERS``  2 to 8   8        concurrent page-table walks
+=============  =======  =======  =================================
+
+Fixed sizes that verification needs are listed below.
+
+=================================  ======================================
+Item                               Value
+=================================  ======================================
+L1 entries, per port               48, fully associative
+L1 miss entries, per port          4
+Request tag                        4 bits, 16 tags per port
+L2 4 KiB array, per slice          128 sets of 8 ways
+L2 superpage array, per slice      2 MiB 32 sets, 1 GiB 16 sets,
+                                   512 GiB 16 sets, 4 ways each
+L2 MSHRs, per slice                16
+L2 context table, per slice        32 entries
+AXI IDs                            16 (two per walker)
+=================================  ======================================
+
+Clock and reset
+===============
+
+The block has one clock, ``clk`` (400 MHz target), and one active-low
+asynchronous reset, ``rst_n``. Assertion takes effect at once. Release is
+synchronized inside the block by two flops, so the internal reset ends on the
+second rising edge after ``rst_n`` rises.
+
+Reset clears every valid bit, queue, MSHR, walk context, ring stage and
+register. While reset is asserted, and until the internal reset has ended, no
+port accepts a transfer: ``*_req_ready``, ``fence_core_req_ready`` and
+``s_apb_pready`` are low, and ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid``, ``m_axi_rready`` and ``m_axi_bready`` are low. The first
+request presented when ready is high is accepted and translated like any
+other.
+
+Lookups and fences that are outstanding when reset is asserted are void. No
+response, completion or acknowledgment for them appears after reset. The
+block's reset must also reset the AXI interconnect and the memory behind it,
+and the requesters, as with one ARESETn. An AXI response to a read issued
+before reset would otherwise be taken as the answer to a read after it.
+
+Ports
+=====
+
+All ports are synchronous to ``clk``. Lookup and fence ports are packed arrays
+indexed by core. The structure types are defined in the package ``sst_pkg``
+and described in the section on encodings.
+
+Lookup ports
+------------
+
+Each core has an instruction lookup port (prefix ``itlb``) and a data lookup
+port (prefix ``dtlb``) with the signals below.
+
+===========================  =====  ====================  ==========================================
+Signal                       Dir    Type                  Meaning
+===========================  =====  ====================  ==========================================
+``core_Xtlb_req_valid``      in     1 bit per core        request presented
+``core_Xtlb_req``            in     ``sst_lookup_req_t``  tag, VA, attributes and context
+``Xtlb_core_req_ready``      out    1 bit per core        request accepted when valid and ready
+``Xtlb_core_rsp_valid``      out    1 bit per core        hit-channel response, one cycle after
+                                                          each accepted request
+``Xtlb_core_rsp``            out    ``sst_lookup_rsp_t``  tag, status and translation or fault
+``Xtlb_core_cpl_valid``      out    1 bit per core        completion of one or more missed requests
+``Xtlb_core_cpl``            out    ``sst_completion_t``  tag vector, per-tag result, translation
+===========================  =====  ====================  ==========================================
+
+Fence ports
+-----------
+
+Each core has one fence port.
+
+===========================  =====  ===============  ===============================================
+Signal                       Dir    Type             Meaning
+===========================  =====  ===============  ===============================================
+``core_fence_req_valid``     in     1 bit per core   fence presented
+``core_fence_req``           in     ``sst_fence_t``  invalidation type and operands
+``fence_core_req_ready``     out    1 bit per core   fence accepted when valid and ready
+``fence_core_ack``           out    1 bit per core   one-cycle pulse when the fence is complete
+===========================  =====  ===============  ===============================================
+
+Memory port
+-----------
+
+The memory port is an AXI4 master with 64-bit data, 56-bit addresses and
+4-bit IDs. It uses the signals below. Signals of AXI4 that are absent (user
+signals, ARREGION, AWREGION) are not driven.
+
+=======  ===================================================================  ====================
+Channel  Signals                                                              Use
+=======  ===================================================================  ====================
+AR       ``m_axi_ar{id,addr,len,size,burst,lock,cache,prot,qos,valid}`` out,  page-table reads
+         ``m_axi_arready`` in
+R        ``m_axi_r{id,data,resp,last,valid}`` in, ``m_axi_rready`` out        read data
+AW       ``m_axi_aw{id,addr,len,size,burst,lock,cache,prot,qos,valid}`` out,  exclusive A/D writes
+         ``m_axi_awready`` in
+W        ``m_axi_w{data,strb,last,valid}`` out, ``m_axi_wready`` in           write data
+B        ``m_axi_b{id,resp,valid}`` in, ``m_axi_bready`` out                  write responses
+=======  ===================================================================  ====================
+
+Register port and interrupt
+---------------------------
+
+The register port is an APB4 slave with a 12-bit address and 32-bit data:
+``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr``,
+``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot`` in, and ``s_apb_prdata``,
+``s_apb_pready``, ``s_apb_pslverr`` out. ``fault_irq`` is a level output that
+is high while the fault log is not empty.
+
+Port timing budget
+------------------
+
+Every port is given a share of the 2.5 ns period for logic outside the block.
+The input delay is the time after the clock edge at which an input is stable;
+the output delay is the time an output must be stable before the next edge.
+Synthesis constrains the block with the values below. The reset input is
+asynchronous and has no input delay.
+
+==========================================  ===========  ============
+Ports                                       Input delay  Output delay
+==========================================  ===========  ============
+lookup request, valid, ready                30 %         30 %
+hit-channel response                        n/a          30 %
+completion                                  n/a          30 %
+fence request, ready, acknowledge           30 %         30 %
+AXI, every channel                          50 %         50 %
+APB                                         50 %         50 %
+``fault_irq``                               n/a          50 %
+``rst_n``                                   none         n/a
+==========================================  ===========  ============
+
+Encodings
+=========
+
+Enumerations
+------------
+
+The enumerations below are used in the port structures.
+
+=========================  =====  ================================================
+Type and value             Code   Meaning
+=========================  =====  ================================================
+``ACCESS_LOAD``            0      load, or the read of an AMO
+``ACCESS_STORE``           1      store or AMO
+``ACCESS_FETCH``           2      instruction fetch
+``PRIV_U`` / ``PRIV_S``    0 / 1  effective privilege of the access
+``MODE_BARE``              0      stage off
+``MODE_SV39``              1      Sv39, or Sv39x4 in the G stage
+``MODE_SV48``              2      Sv48, or Sv48x4 in the G stage
+``LEVEL_4K``               0      4 KiB page
+``LEVEL_2M``               1      2 MiB page
+``LEVEL_1G``               2      1 GiB page
+``LEVEL_512G``             3      512 GiB page
+``FAULT_NONE``             0      no fault
+``FAULT_PAGE``             1      page fault of the access type
+``FAULT_GUEST_PAGE``       2      guest-page fault of the access type
+``FAULT_ACCESS``           3      access fault of the access type
+``LOOKUP_HIT``             0      final, translation valid
+``LOOKUP_MISS``            1      not final, one completion follows
+``LOOKUP_RETRY``           2      final, not translated, present it again
+``LOOKUP_FAULT``           3      final, fault in ``fault``
+=========================  =====  ================================================
+
+Mode code 3 is never presented. The core converts its CSR fields to these codes.
+
+Lookup request
+--------------
+
+A request (``sst_lookup_req_t``) carries its whole translation context, so a
+CSR change never races a request that is already outstanding. Its fields are
+listed below.
+
+==================  =====  ====================================================================
+Field               Bits   Meaning
+==================  =====  ====================================================================
+``tag``             4      request tag, unique among the port's outstanding requests
+``va``              64     virtual address (guest-physical address when ``s1_mode`` is Bare)
+``attr.access``     2      access type; the instruction port sends only ``ACCESS_FETCH``, the
+                           data port only loads and stores
+``attr.priv``       1      effective privilege (U or S; VU and VS when ``virt`` is set)
+``attr.s1_sum``     1      SUM for the first stage (``mstatus.SUM``, or ``vsstatus.SUM`` when
+                           ``virt`` is set)
+``attr.s1_mxr``     1      MXR for the first stage (``mstatus.MXR``, or ``vsstatus.MXR`` OR
+                           ``mstatus.MXR`` when ``virt`` is set)
+``attr.g_mxr``      1      MXR for the G stage (``mstatus.MXR``)
+``ctx.virt``        1      virtualization mode V
+``ctx.s1_mode``     2      ``satp.MODE``, or ``vsatp.MODE`` when ``virt`` is set
+``ctx.asid``        16     ``satp.ASID`` or ``vsatp.ASID``
+``ctx.s1_root``     44     ``satp.PPN`` or ``vsatp.PPN``
+``ctx.g_mode``      2      ``hgatp.MODE``, ignored when ``virt`` is clear
+``ctx.vmid``        14     ``hgatp.VMID``, ignored when ``virt`` is clear
+``ctx.g_root``      44     ``hgatp.PPN``, ignored when ``virt`` is clear
+==================  =====  ====================================================================
+
+At least one stage must be active. A request with ``virt`` clear and
+``s1_mode`` Bare, or with ``virt`` set and both modes Bare, must not be
+presented, because the core does not translate such accesses. Fields that are
+ignored are treated as zero in every compare, so they may hold any value.
+
+Hit-channel response
+--------------------
+
+The response (``sst_lookup_rsp_t``) appears in the cycle after the request was
+accepted, with the request's tag.
+
+===================  =====  ===================================================================
+Field                Bits   Meaning
+===================  =====  ===================================================================
+``tag``              4      tag of the request accepted in the previous cycle
+``status``           2      hit, miss, retry or fault
+``fault``            2      fault kind when ``status`` is ``LOOKUP_FAULT``
+``ppn``              44     host PPN of the 4 KiB page that holds the VA, when ``LOOKUP_HIT``
+``level``            2      size of the cached translation, when ``LOOKUP_HIT``
+``fault_gpa``        56     guest-physical address for a guest-page fault
+``fault_implicit``   1      the guest-page fault was taken on an implicit access
+===================  =====  ===================================================================
+
+Completion
+----------
+
+A completion (``sst_completion_t``) ends one or more requests that were
+answered ``LOOKUP_MISS``. Requests that were merged into one miss complete in
+the same cycle, each with its own result.
+
+===================  =====  ===================================================================
+Field                Bits   Meaning
+===================  =====  ===================================================================
+``tags``             16     bit *t* set when request tag *t* completes in this cycle
+``fault``            2x16   result of each completed tag (``FAULT_NONE`` or a fault kind)
+``ppn``              44     host PPN of the 4 KiB page that holds the requests' VAs
+``level``            2      size of the translation
+``fault_gpa``        56     guest-physical address for a guest-page fault
+``fault_implicit``   1      the guest-page fault was taken on an implicit access
+===================  =====  ===================================================================
+
+All requests of one completion share bits 63:12 of their VA, so ``ppn``
+serves every completed tag. For a guest-page fault on the access itself,
+``fault_gpa`` holds the guest-physical page with bits 11:0 zero, and the core
+adds its own VA bits 11:0. For a guest-page fault on an implicit access,
+``fault_gpa`` holds the full guest-physical address of the VS-stage PTE and
+``fault_implicit`` is set. The core reports ``fault_gpa`` shifted right by two
+in ``htval`` or ``mtval2``.
+
+Fence request
+-------------
+
+A fence (``sst_fence_t``) names one of the invalidation types below. Stage-1
+types apply to host translations when ``virt`` is clear, or to the VS-stage
+translations of ``vmid`` when it is set.
+
+=====================  ==================================  ===============================================
+``kind``               RISC-V source                       Entries invalidated
+=====================  ==================================  ===============================================
+``FENCE_VS_VA_ASID``   SFENCE.VMA or HFENCE.VVMA, rs1 and  translations of ``addr`` in ``asid``, global
+                       rs2 not x0                          excluded
+``FENCE_VS_ASID``      rs1 = x0, rs2 not x0                translations of ``asid``, global excluded
+``FENCE_VS_VA``        rs1 not x0, rs2 = x0                translations of ``addr``, global included
+``FENCE_VS_ALL``       rs1 = rs2 = x0                      every stage-1 translation in scope
+``FENCE_G_GPA``        HFENCE.GVMA, rs1 not x0             translations that may depend on the G-stage
+                                                           mapping of guest-physical ``addr``, of
+                                                           ``vmid`` or of every VMID when ``all_vmids``
+``FENCE_G_VMID``       HFENCE.GVMA, rs1 = x0, rs2 not x0   every translation of ``vmid``
+``FENCE_G_ALL``        HFENCE.GVMA, rs1 = rs2 = x0         every virtualized translation
+=====================  ==================================  ===============================================
+
+For ``FENCE_G_GPA`` the core converts ``rs1`` (the GPA shifted right by two)
+back to a byte address. A VA type matches a translation when ``addr`` lies in
+the first-stage leaf page that produced it, whatever the combined page size.
+Non-leaf walk-cache entries are removed only by the types without an address.
+
+Lookup protocol
+===============
+
+Acceptance and the hit channel
+------------------------------
+
+``Xtlb_core_req_ready`` is high in every cycle outside reset, so one request
+is accepted per cycle on each port. Exactly one hit-channel response follows
+in the next cycle, with the statuses below.
+
+=================  ======  =============================================================
+Status             Final   Given when
+=================  ======  =============================================================
+``LOOKUP_HIT``     yes     an L1 entry translates the VA and permits the access
+``LOOKUP_FAULT``   yes     an L1 entry translates the VA and the first stage denies the
+                           access (page fault), or the VA fails the address check below
+``LOOKUP_MISS``    no      no L1 entry permits a decision; exactly one completion with
+                           this tag follows
+``LOOKUP_RETRY``   yes     a miss found all four miss entries busy and none for its page;
+                           the core presents the request again later
+=================  ======  =============================================================
+
+The address check is applied to every request. With a first stage of Sv39,
+bits 63:39 must equal bit 38, and with Sv48 bits 63:48 must equal bit 47;
+otherwise the request gets a page fault. With the first stage Bare (G-stage
+translation only) the VA is the guest-physical address and must be below
+2^41 for Sv39x4 or 2^50 for Sv48x4; otherwise it gets a guest-page fault with
+``fault_gpa`` equal to the VA.
+
+A request that hits an entry and fails only its G-stage permission, or a store
+that hits an entry whose D bit is clear in an active stage, is answered
+``LOOKUP_MISS``. Its completion then carries the guest-page fault with its
+guest-physical address, or the translation after D has been set.
+
+Every request gets exactly one final response: a final status on the hit
+channel, or exactly one completion bit after ``LOOKUP_MISS``.
+
+Completions and merged requests
+-------------------------------
+
+A miss to a 4 KiB page and context for which a miss entry already exists joins
+that entry. The joined request completes in the same completion as the others
+or in a later one, never before the miss that created the entry is answered.
+A walk is made once for the page, for the access of one waiting request, and
+each waiting request is then checked on its own against the translation with
+its own access type, privilege, SUM and MXR.
+
+A waiter whose access is permitted but needs an A or D update that the walk
+did not make (a store merged behind a load on a page with D clear, or any
+access behind a denied access on a page with A clear) is not completed. It is
+sent again as a miss of its own type and completes later. A completion never
+reports a fault that the request's own access would not raise.
+
+Completions leave the L1 at most one per cycle.
+
+Context and address-space identity
+----------------------------------
+
+Cached translations are identified by the whole context: ``virt``, the
+first-stage mode and root, the ASID, the G-stage mode and root, and the VMID.
+Two cores that use the same ASID with different roots never share a cached
+translation, because an ASID is local to a hart. A change of ``satp.MODE`` or
+``vsatp.MODE`` between Bare and a translating mode needs no fence, as the
+privileged architecture allows, and never hits a translation of the old mode.
+Global translations match any ASID of the same context otherwise.
+
+Translation rules
+=================
+
+Faults
+------
+
+A walk reports only faults that do not depend on the access. The L1 checks
+every request against the translation for the rest. The outcomes are listed
+below.
+
+==============================================================  ============================================
+Case                                                            Outcome
+==============================================================  ============================================
+PTE with V clear, W set with R clear, any of bits 63:54 set     page fault, or guest-page fault in the G
+(N, PBMT and reserved bits, since Svnapot and Svpbmt are not    stage with ``fault_gpa``
+implemented), a non-leaf PTE with D, A or U set, a non-leaf
+PTE at level 0, or a superpage leaf with a misaligned PPN
+G-stage leaf with U clear                                       guest-page fault
+G-stage failure on the implicit read of a VS-stage PTE, or on   guest-page fault, ``fault_gpa`` of the PTE,
+the implicit write of its A or D bit                            ``fault_implicit`` set
+Guest-physical address above the Sv39x4 or Sv48x4 range         guest-page fault
+Non-canonical VA                                                page fault on the hit channel
+Permission failure in the first stage (U, SUM, MXR, R, W, X)    page fault
+Permission failure in the G stage                               guest-page fault with the access's GPA
+A or D needed with hardware update disabled                     page fault, or guest-page fault when the
+                                                                G stage's bit is the one missing
+AXI SLVERR or DECERR on a walk read or A/D write                access fault
+Exclusive read answered without EXOKAY                          access fault
+==============================================================  ============================================
+
+For the G stage every guest access is a user access, and the G-stage MXR is
+``attr.g_mxr``. The implicit reads of VS-stage PTEs need G-stage read
+permission.
+
+A and D updates
+---------------
+
+Hardware sets A, and D for a store, in both stages, only when the walk's own
+access is permitted. The leaf PTE is read again with an exclusive read,
+checked again, and written back with an exclusive write. A write answered
+OKAY failed its exclusive, so the walker reads the PTE again and retries. A
+VS-stage A/D write is an implicit G-stage write: it needs G-stage write
+permission, and the G-stage leaf of that page-table page must have A and D
+set, which hardware does first when needed.
+
+After the retry limit (8 bits, reset value 16) the walk is not answered with
+a fault, because no page-table state explains an access fault on a valid PTE.
+The walker is released and the L2 walks the page again 16 cycles later, so a
+request completes correctly once the competing writer stops. Each time the
+limit is reached the event is logged.
+
+The block writes memory only to set A or D bits. Every write is the PTE read
+by the exclusive read with A, or A and D, set.
+
+Latency
+=======
+
+Definitions
+-----------
+
+Latencies are counted in cycles between the cycle in which a request is
+accepted (cycle 0) and the cycle in which its final response is presented.
+
+=========================  ================================================================
+Path                       Bound
+=========================  ================================================================
+L1 hit or L1 fault         exactly 1 cycle, every cycle, under any load
+L2 hit, idle crossbar      exactly 6 cycles (completion presented in cycle 6)
+L2 hit, any traffic        at most 40 cycles when no other request of the same L1 is
+                           waiting for the same slice
+L2 hit, general            at most 40 x (n + 1) cycles, where n is the number of earlier
+                           requests of the same L1 waiting for the same slice when the
+                           request is sent (n is at most 3)
+L2 hit after a G-stage     one cycle more than the same case as a plain miss
+or D-clear L1 hit
+=========================  ================================================================
+
+The idle L2 hit takes the steps below.
+
+=====  =============================================================
+Cycle  Step
+=====  =============================================================
+0      L1 lookup, hit vector registered
+1      miss entry allocated, request presented, slice arbiter grants
+2      slice index and array read
+3      tag compare
+4      response registered on the lookup lane
+5      response in the L1 landing register
+6      L1 array written, completion presented
+=====  =============================================================
+
+The 40-cycle bound adds the slice arbiter wait, at most one grant for each
+other L1 (31 at 16 cores), and the L1 drain, at most one cycle for each other
+miss entry (3). A slice performs one lookup per cycle, so when several L1s each
+send more than one miss to one slice the second to fourth miss of one L1 waits
+for the first to be granted. No design with one lookup per slice per cycle
+meets 40 cycles in that case, and the general bound applies. A miss that is
+answered retry because all MSHRs are busy, or whose result is covered by an
+active invalidation, is outside these bounds.
+
+Shootdowns are acknowledged within 64 cycles of the fence request for every
+type with an address and for the VM-scoped types, and within 300 cycles for
+the ASID type.
+
+Requests that meet
+==================
+
+The outcome of requests that meet on one resource is listed below. Where the
+order is free, either order gives a result that the rules above allow.
+
+====================================================  ==========================================================
+Case                                                  Outcome
+====================================================  ==========================================================
+two requests of one port to one 4 KiB page and        the second joins the first miss entry; each gets its own
+context                                               verdict
+request to a page whose miss entry has a landed       joins it; it completes in that drain or is sent again
+response not yet drained
+fifth distinct page while four misses are pending     ``LOOKUP_RETRY``
+requests of several L1s to one page at one slice      one MSHR holds them all, one walk is made, and one
+                                                      completion-lane transfer reaches every waiting miss
+                                                      entry in the same cycle
+miss at a slice with all 16 MSHRs busy and none       answered retry to the L1, which presents it again; the
+matching                                              core sees only a longer latency
+lookup in the cycle a fill writes the set             the lookup sees the filled entry
+two fills of one superpage from different 4 KiB       both may be installed; they hold the same translation
+misses
+walker accesses on one AXI ID                         never more than one outstanding per ID; each walker owns
+                                                      one ID for reads and one for its exclusive pair, held
+                                                      until the write response
+AXI read returns                                      any order across IDs
+====================================================  ==========================================================
+
+Memory port
+===========
+
+Every access is a single 8-byte beat at an 8-byte aligned address:
+``AxLEN`` 0, ``AxSIZE`` 3, ``AxBURST`` INCR, ``AxCACHE`` 0011, ``AxPROT``
+001, ``AxQOS`` 0, ``WSTRB`` all ones and ``WLAST`` set. Walker *w* uses ID *w*
+for ordinary reads and ID 8 + *w* for its exclusive read and write. An
+exclusive read has ``ARLOCK`` set and must be answered EXOKAY. An exclusive
+write has ``AWLOCK`` set and succeeds when answered EXOKAY. ``RREADY`` and
+``BREADY`` are high outside reset. At most 16 reads are outstanding.
+
+Shootdown fence protocol
+========================
+
+A fence is accepted when ``fence_core_req_valid`` and ``fence_core_req_ready``
+are both high. Each core has one fence in flight, and its port accepts the
+next fence only after the previous one has been acknowledged and retired. The
+acknowledgment is a one-cycle pulse on ``fence_core_ack``. After it, no
+response on any port of a core in the issuer's domain reflects a PTE that the
+fence covered, and no covered entry remains in any L1, slice or walk cache.
+A fence is complete only after every overlapping walk has acknowledged it, so
+a walk that may be covered makes no A or D write after the acknowledgment.
+
+Fence arbitration for ring slots is in order of request arrival, and round
+robin among fences that arrive in the same cycle.
+
+Register block
+==============
+
+The register block holds the enables of the L2 lookups, each walk cache,
+hardware A/D update and fault logging, the A/D retry limit, the per-core
+domain masks, and the fault log. Its map is given with the register block.
+An access to an unmapped address completes with ``PSLVERR``.
