@@ -1,0 +1,4 @@
+`verilator_config
+// =============================================================================
+// lint_waivers.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
