@@ -28,7 +28,7 @@ UNITS       := common l1 xbar l2 walker axi ref
 UNIT_CHECKS := $(addprefix unit-,$(UNITS))
 LINT_CHECKS := lint-verilator-default lint-verilator-small lint-slang-default lint-slang-small
 
-.PHONY: all lint elab test ci print-checks $(LINT_CHECKS) $(UNIT_CHECKS)
+.PHONY: all lint elab test ci print-checks $(LINT_CHECKS)
 
 all: lint elab test
 
@@ -75,7 +75,7 @@ elab:
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
-	  > $(BUILD)/unit-$*/build.log 2>&1 || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
+	  > $(BUILD)/unit-$*/build.log 2>&1 || (tail -40 $(BUILD)/unit-$*/build.log; echo BUILD FAILED; exit 1)
 	$(BUILD)/unit-$*/sim $(RUN_FLAGS) > $(BUILD)/unit-$*/run.log 2>&1; \
 	  status=$$?; tail -20 $(BUILD)/unit-$*/run.log; \
 	  test $$status -eq 0 && grep -q "RESULT: PASS" $(BUILD)/unit-$*/run.log

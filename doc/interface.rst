@@ -417,6 +417,12 @@ VS-stage A/D write is an implicit G-stage write: it needs G-stage write
 permission, and the G-stage leaf of that page-table page must have A and D
 set, which hardware does first when needed.
 
+The implicit reads of a nested walk are loads for the G stage. When hardware
+update is enabled, the G-stage leaf of every VS-stage page-table page that a
+walk reads gets its A bit set in the same way, even when the walk then ends
+in a fault. When it is disabled, a clear G-stage A bit on such a page gives a
+guest-page fault flagged implicit.
+
 After the retry limit (8 bits, reset value 16) the walk is not answered with
 a fault, because no page-table state explains an access fault on a valid PTE.
 The walker is released and the L2 walks the page again 16 cycles later, so a
