@@ -1,0 +1,1280 @@
+// =============================================================================
+// sst_ref_pkg.sv : translation reference model and page-table builder
+// =============================================================================
+
+package sst_ref_pkg;
+
+  import sst_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // PTE fields
+  // ---------------------------------------------------------------------------
+  localparam bit [7:0] FLAG_V         = 8'h01;
+  localparam bit [7:0] FLAG_R         = 8'h02;
+  localparam bit [7:0] FLAG_W         = 8'h04;
+  localparam bit [7:0] FLAG_X         = 8'h08;
+  localparam bit [7:0] FLAG_U         = 8'h10;
+  localparam bit [7:0] FLAG_G         = 8'h20;
+  localparam bit [7:0] FLAG_A         = 8'h40;
+  localparam bit [7:0] FLAG_D         = 8'h80;
+
+  localparam bit [7:0] FLAGS_TABLE    = FLAG_V;
+  localparam bit [7:0] FLAGS_RW_AD    = FLAG_V | FLAG_R | FLAG_W | FLAG_A | FLAG_D;
+  localparam bit [7:0] FLAGS_RWX_AD   = FLAGS_RW_AD | FLAG_X;
+  localparam bit [7:0] FLAGS_URW_AD   = FLAGS_RW_AD | FLAG_U;
+  localparam bit [7:0] FLAGS_URWX_AD  = FLAGS_RWX_AD | FLAG_U;
+
+  localparam int unsigned PTE_PPN_LSB      = 10;
+  localparam int unsigned PTE_RESERVED_LSB = 54;
+  localparam int unsigned PAGE_SHIFT       = 12;
+  localparam int unsigned SV39_VA_BITS     = 39;
+  localparam int unsigned SV48_VA_BITS     = 48;
+  localparam int unsigned SV39X4_GPA_BITS  = 41;
+  localparam int unsigned SV48X4_GPA_BITS  = 50;
+
+  typedef bit [PA_W-1:0]  sst_pa_t;
+  typedef bit [PPN_W-1:0] sst_ppn_t;
+  typedef bit [63:0]      sst_word_t;
+
+  // One hardware write of a PTE. value is the whole PTE after the write.
+  typedef struct {
+    sst_pa_t   addr;
+    sst_word_t value;
+  } sst_ref_ad_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic sst_word_t sst_make_pte(sst_ppn_t ppn, bit [7:0] flags);
+    return (sst_word_t'(ppn) << PTE_PPN_LSB) | sst_word_t'(flags);
+  endfunction
+
+  function automatic sst_ppn_t sst_pte_ppn(sst_word_t pte);
+    return pte[PTE_PPN_LSB+:PPN_W];
+  endfunction
+
+  function automatic int unsigned sst_page_shift(sst_level_e level);
+    return PAGE_SHIFT + 9 * int'(level);
+  endfunction
+
+  function automatic sst_word_t sst_page_bytes(sst_level_e level);
+    return sst_word_t'(1) << sst_page_shift(level);
+  endfunction
+
+  function automatic int unsigned sst_mode_levels(sst_mode_e mode);
+    return (mode == MODE_SV48) ? 4 : 3;
+  endfunction
+
+  function automatic sst_level_e sst_min_level(sst_level_e a, sst_level_e b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic sst_perm_t sst_pte_perm(sst_word_t pte);
+    sst_perm_t perm;
+    perm.r = pte[1];
+    perm.w = pte[2];
+    perm.x = pte[3];
+    perm.u = pte[4];
+    perm.g = pte[5];
+    perm.a = pte[6];
+    perm.d = pte[7];
+    return perm;
+  endfunction
+
+  // ===========================================================================
+  // sst_ref_rng
+  // ===========================================================================
+  // xorshift64* generator. Every builder and picker owns one, so its sequence
+  // depends only on its seed and not on the calling thread.
+  //   next()            64 random bits
+  //   below(n)          0 to n-1
+  //   range(lo, hi)     lo to hi inclusive
+  //   chance(percent)   1 with the given probability
+  class sst_ref_rng;
+    local bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == '0) state = 64'h1;
+      void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    function bit [63:0] below(bit [63:0] n);
+      if (n == 0) return '0;
+      return next() % n;
+    endfunction
+
+    function bit [63:0] range(bit [63:0] lo, bit [63:0] hi);
+      return lo + below(hi - lo + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < 64'(percent);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // sst_ref_memory
+  // ===========================================================================
+  // Sparse physical memory of 64-bit words, keyed by the 8-byte-aligned
+  // 56-bit address. Unwritten words read as default_value.
+  //   read(addr), write(addr, data)   low three address bits are ignored
+  //   written(addr)                   1 once the word has been written
+  //   set_error_page(ppn, on)         walk reads of that page get an access fault
+  //   is_error(addr)
+  //   copy()                          independent snapshot, for the scoreboard
+  //   clear(), words_used()
+  class sst_ref_memory;
+    sst_word_t default_value = '0;
+    sst_word_t words[sst_pa_t];
+    bit        error_pages[sst_ppn_t];
+
+    function sst_pa_t align(sst_pa_t addr);
+      return {addr[PA_W-1:3], 3'b000};
+    endfunction
+
+    function sst_word_t read(sst_pa_t addr);
+      sst_pa_t key = align(addr);
+      if (words.exists(key)) return words[key];
+      return default_value;
+    endfunction
+
+    function void write(sst_pa_t addr, sst_word_t data);
+      words[align(addr)] = data;
+    endfunction
+
+    function bit written(sst_pa_t addr);
+      return words.exists(align(addr));
+    endfunction
+
+    function void set_error_page(sst_ppn_t ppn, bit on);
+      if (on) error_pages[ppn] = 1'b1;
+      else if (error_pages.exists(ppn)) error_pages.delete(ppn);
+    endfunction
+
+    function bit is_error(sst_pa_t addr);
+      return error_pages.exists(addr[PA_W-1:PAGE_SHIFT]);
+    endfunction
+
+    function sst_ref_memory copy();
+      sst_ref_memory snapshot = new();
+      snapshot.default_value = default_value;
+      snapshot.words         = words;
+      snapshot.error_pages   = error_pages;
+      return snapshot;
+    endfunction
+
+    function void clear();
+      words.delete();
+      error_pages.delete();
+    endfunction
+
+    function int unsigned words_used();
+      return words.num();
+    endfunction
+  endclass
+
+  typedef struct {
+    sst_fault_e fault;
+    sst_pa_t    pte_addr;
+    sst_level_e level;
+    sst_ppn_t   hppn;
+  } sst_ref_g_walk_t;
+
+  // ===========================================================================
+  // sst_ref_result
+  // ===========================================================================
+  // Outcome of one translation. The public fields below are the answer.
+  //   fault, fault_gpa, fault_implicit    as on the completion channel
+  //   ppn, gppn                           host and guest 4 KiB page of the VA
+  //   level, s1_level, g_level            combined size and each stage's leaf
+  //                                       size (a Bare stage reports LEVEL_512G)
+  //   s1_perm, g_perm                     leaf bits as read by the walk, with
+  //                                       s1_perm.g set if any VS PTE was global
+  //   leaf_valid                          both leaves found, so check_access works
+  //   ad_needed                           the access needs an A or D bit that
+  //                                       the leaves do not have
+  //   ad_updates                          hardware writes, in order
+  //   reads                               host PA of every PTE read, in order
+  //   to_leaf(), to_walk_result()         packed forms from sst_pkg
+  //   same_outcome(other)                 fault, page and level compare
+  //   sprint()
+  // The walk_ fields are the state check_access needs and are not an answer.
+  class sst_ref_result;
+
+    // request
+    sst_word_t   va;
+    sst_attr_t   attr;
+    sst_ctx_t    ctx;
+    bit          hw_ad_enable;
+
+    // answer
+    sst_fault_e  fault          = FAULT_NONE;
+    sst_pa_t     fault_gpa      = '0;
+    bit          fault_implicit = 1'b0;
+    sst_ppn_t    ppn            = '0;
+    sst_ppn_t    gppn           = '0;
+    sst_level_e  level          = LEVEL_4K;
+    sst_level_e  s1_level       = LEVEL_512G;
+    sst_level_e  g_level        = LEVEL_512G;
+    sst_perm_t   s1_perm        = '0;
+    sst_perm_t   g_perm         = '0;
+    bit          leaf_valid     = 1'b0;
+    bit          ad_needed      = 1'b0;
+    sst_ref_ad_t ad_updates[$];
+    sst_pa_t     reads[$];
+
+    // walk state
+    bit          walk_s1_active;
+    bit          walk_g_active;
+    sst_fault_e  walk_pre_fault     = FAULT_NONE;
+    sst_pa_t     walk_pre_gpa       = '0;
+    bit          walk_pre_implicit  = 1'b0;
+    bit          walk_s1_global     = 1'b0;
+    bit          walk_s1_misaligned = 1'b0;
+    bit          walk_s1_leaf       = 1'b0;
+    bit          walk_g_leaf        = 1'b0;
+    sst_pa_t     walk_s1_pte_addr   = '0;
+    sst_pa_t     walk_s1_pte_gpa    = '0;
+    sst_pa_t     walk_s1_pte_g_addr = '0;
+    sst_fault_e  walk_g_fault       = FAULT_NONE;
+    sst_pa_t     walk_g_fault_gpa   = '0;
+    sst_pa_t     walk_g_pte_addr    = '0;
+    sst_ref_ad_t walk_updates[$];
+    sst_word_t   walk_pte[sst_pa_t];
+    sst_word_t   final_pte[sst_pa_t];
+
+    function sst_leaf_t to_leaf();
+      sst_leaf_t leaf;
+      leaf.ppn      = ppn;
+      leaf.level    = level;
+      leaf.s1_level = s1_level;
+      leaf.g_level  = g_level;
+      leaf.s1_perm  = s1_perm;
+      leaf.g_perm   = g_perm;
+      leaf.gppn     = gppn;
+      return leaf;
+    endfunction
+
+    function sst_result_t to_walk_result();
+      sst_result_t result;
+      result.fault          = fault;
+      result.fault_gpa      = fault_gpa;
+      result.fault_implicit = fault_implicit;
+      result.leaf           = to_leaf();
+      return result;
+    endfunction
+
+    function bit same_outcome(sst_ref_result other);
+      if (fault != other.fault) return 1'b0;
+      if (fault == FAULT_NONE) return (ppn == other.ppn) && (level == other.level);
+      if (fault == FAULT_GUEST_PAGE)
+        return (fault_gpa == other.fault_gpa) && (fault_implicit == other.fault_implicit);
+      return 1'b1;
+    endfunction
+
+    function string sprint();
+      string text;
+      text = $sformatf("va=%h %s priv=%0d sum=%0d mxr=%0d/%0d virt=%0d s1=%s g=%s -> %s",
+                       va, attr.access.name(), attr.priv, attr.s1_sum, attr.s1_mxr, attr.g_mxr,
+                       ctx.virt, ctx.s1_mode.name(), ctx.g_mode.name(), fault.name());
+      if (fault == FAULT_NONE)
+        text = {text, $sformatf(" ppn=%h level=%0d (s1 %0d, g %0d) updates=%0d", ppn, level,
+                                s1_level, g_level, ad_updates.size())};
+      else if (fault == FAULT_GUEST_PAGE)
+        text = {text, $sformatf(" gpa=%h implicit=%0d", fault_gpa, fault_implicit)};
+      return text;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // sst_ref_model
+  // ===========================================================================
+  // Architectural translation against an sst_ref_memory. translate() never
+  // writes memory, and commit() applies a result's ad_updates.
+  //   translate(va, attr, ctx, hw_ad_enable)  full answer for one access
+  //   check_access(walked, attr)              answer for another access to the
+  //                                           page of walked, judged on the
+  //                                           leaves that walk returned after
+  //                                           its own updates (ad_needed set
+  //                                           means the block must walk again)
+  //   commit(result)                          write ad_updates to memory
+  // G-stage A for the implicit read of a VS PTE is set during the walk, so it
+  // is listed even when the access itself faults. Every other update is made
+  // only when the whole access is permitted.
+  class sst_ref_model;
+    sst_ref_memory mem;
+
+    function new(sst_ref_memory memory);
+      mem = memory;
+    endfunction
+
+    function sst_ref_result translate(sst_word_t va, sst_attr_t attr, sst_ctx_t ctx, bit hw_ad_enable);
+      sst_ref_result result = new();
+      result.va           = va;
+      result.attr         = attr;
+      result.ctx          = ctx;
+      result.hw_ad_enable = hw_ad_enable;
+      walk(result);
+      result.final_pte = result.walk_pte;
+      evaluate(result);
+      return result;
+    endfunction
+
+    function sst_ref_result check_access(sst_ref_result walked, sst_attr_t attr);
+      sst_ref_result result = new walked;
+      result.attr     = attr;
+      result.walk_pte = walked.final_pte;
+      result.walk_updates.delete();
+      result.reads.delete();
+      result.final_pte = result.walk_pte;
+      evaluate(result);
+      return result;
+    endfunction
+
+    function void commit(sst_ref_result result);
+      foreach (result.ad_updates[i]) mem.write(result.ad_updates[i].addr, result.ad_updates[i].value);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Permission rules
+    // -------------------------------------------------------------------------
+    protected function bit s1_allowed(sst_word_t pte, sst_attr_t attr);
+      sst_perm_t perm = sst_pte_perm(pte);
+      if (perm.u) begin
+        if (attr.priv == PRIV_S && (attr.access == ACCESS_FETCH || !attr.s1_sum)) return 1'b0;
+      end else if (attr.priv == PRIV_U) begin
+        return 1'b0;
+      end
+      case (attr.access)
+        ACCESS_LOAD:  return perm.r || (attr.s1_mxr && perm.x);
+        ACCESS_STORE: return perm.w;
+        ACCESS_FETCH: return perm.x;
+        default:      return 1'b0;
+      endcase
+    endfunction
+
+    protected function bit g_allowed(sst_word_t pte, sst_attr_t attr);
+      sst_perm_t perm = sst_pte_perm(pte);
+      if (!perm.u) return 1'b0;
+      case (attr.access)
+        ACCESS_LOAD:  return perm.r || (attr.g_mxr && perm.x);
+        ACCESS_STORE: return perm.w;
+        ACCESS_FETCH: return perm.x;
+        default:      return 1'b0;
+      endcase
+    endfunction
+
+    protected function bit pte_reserved(sst_word_t pte);
+      return !pte[0] || (pte[2] && !pte[1]) || (pte[63:PTE_RESERVED_LSB] != '0);
+    endfunction
+
+    protected function bit pte_leaf(sst_word_t pte);
+      return pte[1] || pte[3];
+    endfunction
+
+    // A, D and U are reserved in a pointer PTE
+    protected function bit pointer_reserved(sst_word_t pte);
+      return pte[4] || pte[6] || pte[7];
+    endfunction
+
+    protected function bit superpage_misaligned(sst_word_t pte, int level);
+      sst_ppn_t mask = (sst_ppn_t'(1) << (9 * level)) - 1;
+      return (sst_pte_ppn(pte) & mask) != '0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Memory view of one walk
+    // -------------------------------------------------------------------------
+    // Every PTE is read from memory once per walk and then served from
+    // walk_pte, so a walk sees its own implicit updates.
+    protected function bit read_pte(sst_ref_result result, sst_pa_t addr, output sst_word_t pte);
+      result.reads.push_back(addr);
+      pte = '0;
+      if (mem.is_error(addr)) return 1'b0;
+      if (!result.walk_pte.exists(addr)) result.walk_pte[addr] = mem.read(addr);
+      pte = result.walk_pte[addr];
+      return 1'b1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // G-stage walk
+    // -------------------------------------------------------------------------
+    protected function sst_ref_g_walk_t g_walk(sst_ref_result result, sst_word_t gpa);
+      sst_ref_g_walk_t outcome;
+      int              levels;
+      int              gpa_bits;
+      int              width;
+      sst_word_t       index;
+      sst_pa_t         addr;
+      sst_ppn_t        table_ppn;
+      sst_word_t       pte;
+      sst_ppn_t        mask;
+
+      outcome.fault    = FAULT_GUEST_PAGE;
+      outcome.pte_addr = '0;
+      outcome.level    = LEVEL_4K;
+      outcome.hppn     = '0;
+      levels           = sst_mode_levels(result.ctx.g_mode);
+      gpa_bits         = (result.ctx.g_mode == MODE_SV48) ? SV48X4_GPA_BITS : SV39X4_GPA_BITS;
+      if ((gpa >> gpa_bits) != '0) return outcome;
+
+      // root is 16 KiB aligned, hgatp.PPN bits 1:0 read as zero
+      table_ppn = {result.ctx.g_root[PPN_W-1:2], 2'b00};
+      for (int i = levels - 1; i >= 0; i--) begin
+        width = (i == levels - 1) ? 11 : 9;
+        index = (gpa >> (PAGE_SHIFT + 9 * i)) & ((sst_word_t'(1) << width) - 1);
+        addr  = (sst_pa_t'(table_ppn) << PAGE_SHIFT) + sst_pa_t'(index * 8);
+
+        if (!read_pte(result, addr, pte)) begin
+          outcome.fault = FAULT_ACCESS;
+          return outcome;
+        end
+        if (pte_reserved(pte)) return outcome;
+
+        if (pte_leaf(pte)) begin
+          if (i > 0 && superpage_misaligned(pte, i)) return outcome;
+          mask             = (sst_ppn_t'(1) << (9 * i)) - 1;
+          outcome.fault    = FAULT_NONE;
+          outcome.pte_addr = addr;
+          outcome.level    = sst_level_e'(i);
+          outcome.hppn     = (sst_pte_ppn(pte) & ~mask) | (sst_ppn_t'(gpa >> PAGE_SHIFT) & mask);
+          return outcome;
+        end
+
+        if (pointer_reserved(pte) || i == 0) return outcome;
+        table_ppn = sst_pte_ppn(pte);
+      end
+      return outcome;
+    endfunction
+
+    // G-stage translation of a VS PTE address for its implicit read. Sets
+    // walk_pre_fault and returns 0 on a fault.
+    protected function bit implicit_read(sst_ref_result result, sst_pa_t pte_gpa, output sst_pa_t pte_addr,
+                                         output sst_pa_t g_pte_addr);
+      sst_ref_g_walk_t g;
+      sst_word_t       g_pte;
+      sst_ref_ad_t     update;
+
+      pte_addr   = '0;
+      g_pte_addr = '0;
+      g          = g_walk(result, sst_word_t'(pte_gpa));
+      if (g.fault == FAULT_ACCESS) begin
+        result.walk_pre_fault = FAULT_ACCESS;
+        return 1'b0;
+      end
+
+      if (g.fault == FAULT_NONE) begin
+        g_pte = result.walk_pte[g.pte_addr];
+        if (g_pte[4] && g_pte[1] && (g_pte[6] || result.hw_ad_enable)) begin
+          if (!g_pte[6]) begin
+            g_pte                          = g_pte | sst_word_t'(FLAG_A);
+            result.walk_pte[g.pte_addr]    = g_pte;
+            update.addr                    = g.pte_addr;
+            update.value                   = g_pte;
+            result.walk_updates.push_back(update);
+          end
+          pte_addr   = {g.hppn, pte_gpa[PAGE_SHIFT-1:0]};
+          g_pte_addr = g.pte_addr;
+          return 1'b1;
+        end
+      end
+
+      result.walk_pre_fault    = FAULT_GUEST_PAGE;
+      result.walk_pre_gpa      = pte_gpa;
+      result.walk_pre_implicit = 1'b1;
+      return 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Walk
+    // -------------------------------------------------------------------------
+    // Access-independent part: both walks, the implicit G-stage reads and
+    // their A updates, and every fault that does not depend on the access.
+    protected function void walk(sst_ref_result result);
+      sst_ctx_t  ctx = result.ctx;
+      sst_word_t va  = result.va;
+      sst_word_t gpa;
+      sst_word_t pte;
+      sst_word_t index;
+      sst_pa_t   pte_gpa;
+      sst_pa_t   pte_addr;
+      sst_pa_t   g_pte_addr;
+
+      result.walk_s1_active = (ctx.s1_mode != MODE_BARE);
+      result.walk_g_active  = ctx.virt && (ctx.g_mode != MODE_BARE);
+
+      // first stage
+      if (result.walk_s1_active) begin
+        int        va_bits   = (ctx.s1_mode == MODE_SV48) ? SV48_VA_BITS : SV39_VA_BITS;
+        int        levels    = sst_mode_levels(ctx.s1_mode);
+        sst_word_t upper     = va >> (va_bits - 1);
+        sst_ppn_t  table_ppn = ctx.s1_root;
+        sst_ppn_t  mask;
+        sst_ppn_t  page;
+        int        leaf_level;
+
+        if (upper != '0 && upper != ({64{1'b1}} >> (va_bits - 1))) begin
+          result.walk_pre_fault = FAULT_PAGE;
+          return;
+        end
+
+        leaf_level = -1;
+        for (int i = levels - 1; i >= 0; i--) begin
+          index   = (va >> (PAGE_SHIFT + 9 * i)) & 64'h1ff;
+          pte_gpa = (sst_pa_t'(table_ppn) << PAGE_SHIFT) + sst_pa_t'(index * 8);
+
+          if (result.walk_g_active) begin
+            if (!implicit_read(result, pte_gpa, pte_addr, g_pte_addr)) return;
+          end else begin
+            pte_addr   = pte_gpa;
+            g_pte_addr = '0;
+          end
+
+          if (!read_pte(result, pte_addr, pte)) begin
+            result.walk_pre_fault = FAULT_ACCESS;
+            return;
+          end
+          if (pte_reserved(pte)) begin
+            result.walk_pre_fault = FAULT_PAGE;
+            return;
+          end
+          result.walk_s1_global |= pte[5];
+
+          if (pte_leaf(pte)) begin
+            leaf_level                = i;
+            result.walk_s1_leaf       = 1'b1;
+            result.walk_s1_pte_addr   = pte_addr;
+            result.walk_s1_pte_gpa    = pte_gpa;
+            result.walk_s1_pte_g_addr = g_pte_addr;
+            result.s1_level           = sst_level_e'(i);
+            break;
+          end
+
+          if (pointer_reserved(pte) || i == 0) begin
+            result.walk_pre_fault = FAULT_PAGE;
+            return;
+          end
+          table_ppn = sst_pte_ppn(pte);
+        end
+
+        if (leaf_level > 0 && superpage_misaligned(pte, leaf_level)) begin
+          result.walk_s1_misaligned = 1'b1;
+          return;
+        end
+        mask = (sst_ppn_t'(1) << (9 * leaf_level)) - 1;
+        page = (sst_pte_ppn(pte) & ~mask) | (sst_ppn_t'(va >> PAGE_SHIFT) & mask);
+        gpa  = (sst_word_t'(page) << PAGE_SHIFT) | (va & 64'hfff);
+      end else begin
+        gpa             = va;
+        result.s1_level = LEVEL_512G;
+      end
+      result.gppn = sst_ppn_t'(gpa >> PAGE_SHIFT);
+
+      // G stage of the final address
+      if (result.walk_g_active) begin
+        sst_ref_g_walk_t g = g_walk(result, gpa);
+        if (g.fault != FAULT_NONE) begin
+          int gpa_bits = (ctx.g_mode == MODE_SV48) ? SV48X4_GPA_BITS : SV39X4_GPA_BITS;
+          result.walk_g_fault = g.fault;
+          // A G-stage-only address out of range is reported whole, as on
+          // the hit channel. Every other leaf GPA has bits 11:0 clear.
+          if (!result.walk_s1_active && (gpa >> gpa_bits) != '0)
+            result.walk_g_fault_gpa = sst_pa_t'(gpa);
+          else
+            result.walk_g_fault_gpa = sst_pa_t'(gpa) & ~sst_pa_t'(12'hfff);
+          return;
+        end
+        result.walk_g_leaf     = 1'b1;
+        result.walk_g_pte_addr = g.pte_addr;
+        result.g_level         = g.level;
+        result.ppn             = g.hppn;
+      end else begin
+        result.g_level = LEVEL_512G;
+        result.ppn     = sst_ppn_t'(gpa >> PAGE_SHIFT);
+      end
+
+      result.level      = sst_min_level(result.s1_level, result.g_level);
+      result.leaf_valid = 1'b1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Access check
+    // -------------------------------------------------------------------------
+    // Access-dependent part, in the order of the privileged architecture:
+    // first-stage permission, misaligned superpage, first-stage A/D with its
+    // implicit G-stage write, then the G stage of the final address.
+    protected function void evaluate(sst_ref_result result);
+      sst_word_t   values[sst_pa_t];
+      sst_ref_ad_t pending[$];
+      sst_ref_ad_t update;
+      sst_attr_t   attr  = result.attr;
+      bit          store = (attr.access == ACCESS_STORE);
+      sst_word_t   need;
+      sst_word_t   pte;
+      sst_word_t   g_pte;
+
+      values                = result.walk_pte;
+      result.fault          = FAULT_NONE;
+      result.fault_gpa      = '0;
+      result.fault_implicit = 1'b0;
+      result.ad_needed      = 1'b0;
+      result.ad_updates     = result.walk_updates;
+      if (result.walk_s1_leaf) begin
+        result.s1_perm   = sst_pte_perm(values[result.walk_s1_pte_addr]);
+        result.s1_perm.g = result.walk_s1_global;
+      end
+      if (result.walk_g_leaf) result.g_perm = sst_pte_perm(values[result.walk_g_pte_addr]);
+
+      if (result.walk_pre_fault != FAULT_NONE) begin
+        result.fault          = result.walk_pre_fault;
+        result.fault_gpa      = result.walk_pre_gpa;
+        result.fault_implicit = result.walk_pre_implicit;
+        result.final_pte      = result.walk_pte;
+        return;
+      end
+
+      // first-stage leaf
+      if (result.walk_s1_active) begin
+        pte  = values[result.walk_s1_pte_addr];
+        need = sst_word_t'(FLAG_A) | (store ? sst_word_t'(FLAG_D) : '0);
+        if (!s1_allowed(pte, attr) || result.walk_s1_misaligned) begin
+          result.fault = FAULT_PAGE;
+        end else if ((pte & need) != need) begin
+          if (!result.hw_ad_enable) begin
+            result.fault = FAULT_PAGE;
+          end else begin
+            if (result.walk_g_active) begin
+              g_pte = values[result.walk_s1_pte_g_addr];
+              if (!g_pte[2] || !g_pte[4]) begin
+                result.fault          = FAULT_GUEST_PAGE;
+                result.fault_gpa      = result.walk_s1_pte_gpa;
+                result.fault_implicit = 1'b1;
+              end else if (g_pte[7:6] != 2'b11) begin
+                g_pte                             = g_pte | sst_word_t'(FLAG_A) | sst_word_t'(FLAG_D);
+                values[result.walk_s1_pte_g_addr] = g_pte;
+                update.addr                       = result.walk_s1_pte_g_addr;
+                update.value                      = g_pte;
+                pending.push_back(update);
+              end
+            end
+            if (result.fault == FAULT_NONE) begin
+              pte                             = pte | need;
+              values[result.walk_s1_pte_addr] = pte;
+              update.addr                     = result.walk_s1_pte_addr;
+              update.value                    = pte;
+              pending.push_back(update);
+            end
+          end
+        end
+      end
+
+      // G stage of the final address
+      if (result.fault == FAULT_NONE && result.walk_g_active) begin
+        if (result.walk_g_fault != FAULT_NONE) begin
+          result.fault = result.walk_g_fault;
+          if (result.walk_g_fault == FAULT_GUEST_PAGE) result.fault_gpa = result.walk_g_fault_gpa;
+        end else begin
+          g_pte = values[result.walk_g_pte_addr];
+          need  = sst_word_t'(FLAG_A) | (store ? sst_word_t'(FLAG_D) : '0);
+          if (!g_allowed(g_pte, attr) || ((g_pte & need) != need && !result.hw_ad_enable)) begin
+            result.fault     = FAULT_GUEST_PAGE;
+            result.fault_gpa = sst_pa_t'(result.gppn) << PAGE_SHIFT;
+          end else if ((g_pte & need) != need) begin
+            g_pte                          = g_pte | need;
+            values[result.walk_g_pte_addr] = g_pte;
+            update.addr                    = result.walk_g_pte_addr;
+            update.value                   = g_pte;
+            pending.push_back(update);
+          end
+        end
+      end
+
+      if (result.fault == FAULT_NONE) begin
+        result.ad_needed = (pending.size() != 0);
+        foreach (pending[i]) result.ad_updates.push_back(pending[i]);
+        result.final_pte = values;
+      end else begin
+        result.final_pte = result.walk_pte;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Page-table builder
+  // ===========================================================================
+  typedef enum int {
+    SPACE_HOST,
+    SPACE_GUEST,
+    SPACE_G
+  } sst_space_kind_e;
+
+  typedef enum int {
+    CORRUPT_INVALID,
+    CORRUPT_W_NO_R,
+    CORRUPT_RESERVED,
+    CORRUPT_NONLEAF_A,
+    CORRUPT_NONLEAF_D,
+    CORRUPT_NONLEAF_U,
+    CORRUPT_NONLEAF_AT_L0,
+    CORRUPT_MISALIGNED
+  } sst_corrupt_e;
+
+  // One leaf the builder wrote. va is the page base (a GPA in a G space). For
+  // a guest leaf whose G-stage pages are smaller than itself, backed_offset
+  // and backed_level list the parts of the page that the G stage maps.
+  class sst_pt_mapping;
+    sst_word_t  va;
+    sst_level_e level;
+    sst_ppn_t   ppn;
+    bit [7:0]   flags;
+    bit         table_page;
+    sst_word_t  backed_offset[$];
+    sst_level_e backed_level[$];
+
+    function bit covers(sst_word_t address);
+      return (address >= va) && (address - va < sst_page_bytes(level));
+    endfunction
+
+    function bit overlaps(sst_word_t base, sst_level_e size);
+      return (base < va + sst_page_bytes(level)) && (va < base + sst_page_bytes(size));
+    endfunction
+  endclass
+
+  typedef class sst_pt_vm;
+
+  // One translation context's tables: a host address space (SPACE_HOST), a
+  // guest address space (SPACE_GUEST, table pages in guest-physical memory,
+  // mode may be Bare for G-stage-only contexts) or a VM's G stage (SPACE_G).
+  //   ctx()   the sst_ctx_t a core sends for this space
+  class sst_pt_space;
+    sst_space_kind_e kind;
+    sst_mode_e       mode;
+    sst_ppn_t        root;
+    bit [ASID_W-1:0] asid;
+    sst_pt_vm        vm;
+    sst_pt_mapping   mappings[$];
+
+    function sst_ctx_t ctx();
+      sst_ctx_t value = '0;
+      case (kind)
+        SPACE_HOST: begin
+          value.s1_mode = mode;
+          value.asid    = asid;
+          value.s1_root = root;
+        end
+        SPACE_GUEST: begin
+          value.virt    = 1'b1;
+          value.s1_mode = mode;
+          value.asid    = asid;
+          value.s1_root = root;
+          value.g_mode  = vm.g_space.mode;
+          value.vmid    = vm.vmid;
+          value.g_root  = vm.g_space.root;
+        end
+        SPACE_G: begin
+          value.virt   = 1'b1;
+          value.g_mode = mode;
+          value.vmid   = vm.vmid;
+          value.g_root = root;
+        end
+        default: ;
+      endcase
+      return value;
+    endfunction
+  endclass
+
+  // One VM: its G stage and the guest-physical pages the builder placed
+  // guest page tables in (backing maps guest page to host page).
+  class sst_pt_vm;
+    bit [VMID_W-1:0] vmid;
+    sst_pt_space     g_space;
+    sst_pt_space     guests[$];
+    sst_ppn_t        backing[sst_ppn_t];
+    sst_ppn_t        next_table_gppn;
+  endclass
+
+  // ===========================================================================
+  // sst_pt_builder
+  // ===========================================================================
+  // Hypervisor and OS model. Allocates table pages from the host region it is
+  // given and writes page tables into memory. Deterministic for a given seed.
+  //   new(memory, table_base, table_bytes, seed)
+  //   new_host_space(mode, asid)           Sv39 or Sv48 host address space
+  //   new_vm(g_mode, vmid)                 G stage, root 16 KiB aligned, or Bare
+  //   new_guest_space(vm, mode, asid)      VS address space (Bare: G-stage only)
+  //   map(space, va, ppn, level, flags)    any level and flags (a guest PPN in a
+  //                                        guest space), replaces what was there
+  //   unmap, set_flags, remap, corrupt     edit the entry at va and level
+  //   pte_addr(space, va, level, create)   host PA of that entry, 0 if absent
+  //   read_pte, write_pte
+  //   map_random(space, level, flags)      fresh VA and page, returns the record
+  //   map_guest(space, va, s1_level, s1_flags, g_level, g_flags, g_pages)
+  //                                        VS leaf to a fresh guest range and
+  //                                        its G-stage backing
+  //   find_mapping(space, va)
+  //   random_ppn(level), random_va(space, level)
+  // A guest table page is mapped in the G stage with guest_table_g_flags.
+  class sst_pt_builder;
+    sst_ref_memory mem;
+    sst_ref_rng    rng;
+    sst_pt_space   spaces[$];
+    sst_pt_vm      vms[$];
+    sst_pa_t       table_base;
+    sst_pa_t       table_limit;
+    sst_pa_t       next_table;
+    bit [7:0]      guest_table_g_flags = FLAGS_URW_AD;
+    sst_ppn_t      guest_table_gppn    = sst_ppn_t'(44'h8_0000);
+
+    function new(sst_ref_memory memory, sst_pa_t base, sst_pa_t bytes, bit [63:0] seed);
+      mem         = memory;
+      rng         = new(seed);
+      table_base  = base;
+      table_limit = base + bytes;
+      next_table  = base;
+      // address 0 stands for an absent entry in pte_addr
+      if (base == '0) $fatal(1, "sst_pt_builder: table region must not start at 0");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Allocation
+    // -------------------------------------------------------------------------
+    // Fresh table pages are not cleared, so they read as the memory's
+    // default_value.
+    function sst_ppn_t alloc_table(int unsigned pages = 1, int unsigned align_pages = 1);
+      sst_pa_t align_bytes = sst_pa_t'(align_pages) << PAGE_SHIFT;
+      sst_pa_t base        = (next_table + align_bytes - 1) & ~(align_bytes - 1);
+      if (base + (sst_pa_t'(pages) << PAGE_SHIFT) > table_limit)
+        $fatal(1, "sst_pt_builder: table region %h..%h is full", table_base, table_limit);
+      next_table = base + (sst_pa_t'(pages) << PAGE_SHIFT);
+      return sst_ppn_t'(base >> PAGE_SHIFT);
+    endfunction
+
+    function sst_ppn_t new_guest_table(sst_pt_vm vm);
+      sst_ppn_t      gppn;
+      sst_ppn_t      hppn;
+      sst_pt_mapping record;
+      if (vm.g_space.mode == MODE_BARE) return alloc_table();
+      gppn               = vm.next_table_gppn;
+      vm.next_table_gppn = vm.next_table_gppn + 1;
+      hppn               = alloc_table();
+      vm.backing[gppn]   = hppn;
+      record             = map(vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT, hppn, LEVEL_4K,
+                               guest_table_g_flags);
+      record.table_page  = 1'b1;
+      return gppn;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Spaces
+    // -------------------------------------------------------------------------
+    function sst_pt_space new_host_space(sst_mode_e mode, bit [ASID_W-1:0] asid);
+      sst_pt_space space = new();
+      space.kind = SPACE_HOST;
+      space.mode = mode;
+      space.asid = asid;
+      space.root = (mode == MODE_BARE) ? '0 : alloc_table();
+      spaces.push_back(space);
+      return space;
+    endfunction
+
+    function sst_pt_vm new_vm(sst_mode_e g_mode, bit [VMID_W-1:0] vmid);
+      sst_pt_vm vm = new();
+      vm.vmid            = vmid;
+      vm.next_table_gppn = guest_table_gppn;
+      vm.g_space         = new();
+      vm.g_space.kind    = SPACE_G;
+      vm.g_space.mode    = g_mode;
+      vm.g_space.vm      = vm;
+      vm.g_space.root    = (g_mode == MODE_BARE) ? '0 : alloc_table(4, 4);
+      vms.push_back(vm);
+      return vm;
+    endfunction
+
+    function sst_pt_space new_guest_space(sst_pt_vm vm, sst_mode_e mode, bit [ASID_W-1:0] asid);
+      sst_pt_space space = new();
+      space.kind = SPACE_GUEST;
+      space.mode = mode;
+      space.asid = asid;
+      space.vm   = vm;
+      space.root = (mode == MODE_BARE) ? '0 : new_guest_table(vm);
+      vm.guests.push_back(space);
+      spaces.push_back(space);
+      return space;
+    endfunction
+
+    // Leaves of a guest space with VS Bare live in its VM's G stage.
+    function sst_pt_space leaf_space(sst_pt_space space);
+      if (space.kind == SPACE_GUEST && space.mode == MODE_BARE) return space.vm.g_space;
+      return space;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Table access
+    // -------------------------------------------------------------------------
+    function int unsigned entry_index(sst_pt_space space, sst_word_t va, int level);
+      int unsigned width = (space.kind == SPACE_G && level == int'(sst_mode_levels(space.mode)) - 1) ? 11 : 9;
+      return int'((va >> (PAGE_SHIFT + 9 * level)) & ((sst_word_t'(1) << width) - 1));
+    endfunction
+
+    function bit table_host_page(sst_pt_space space, sst_ppn_t table_ppn, output sst_ppn_t hppn);
+      hppn = table_ppn;
+      if (space.kind != SPACE_GUEST || space.vm.g_space.mode == MODE_BARE) return 1'b1;
+      if (!space.vm.backing.exists(table_ppn)) return 1'b0;
+      hppn = space.vm.backing[table_ppn];
+      return 1'b1;
+    endfunction
+
+    // canonical VA for a first stage, GPA below 2^41 or 2^50 for a G stage
+    function bit in_range(sst_pt_space space, sst_word_t va);
+      int        bits;
+      sst_word_t upper;
+      space = leaf_space(space);
+      if (space.kind == SPACE_G) begin
+        bits = (space.mode == MODE_SV48) ? SV48X4_GPA_BITS : SV39X4_GPA_BITS;
+        return (va >> bits) == '0;
+      end
+      bits  = (space.mode == MODE_SV48) ? SV48_VA_BITS : SV39_VA_BITS;
+      upper = va >> (bits - 1);
+      return upper == '0 || upper == ({64{1'b1}} >> (bits - 1));
+    endfunction
+
+    function sst_pa_t pte_addr(sst_pt_space space, sst_word_t va, sst_level_e level, bit create = 1'b1);
+      sst_ppn_t  table_ppn;
+      sst_ppn_t  hppn;
+      sst_pa_t   addr;
+      sst_word_t pte;
+      int        top;
+
+      space = leaf_space(space);
+      top   = int'(sst_mode_levels(space.mode)) - 1;
+      if (space.mode == MODE_BARE || int'(level) > top || !in_range(space, va)) return '0;
+
+      table_ppn = space.root;
+      for (int i = top; i > int'(level); i--) begin
+        if (!table_host_page(space, table_ppn, hppn)) return '0;
+        addr = (sst_pa_t'(hppn) << PAGE_SHIFT) + sst_pa_t'(entry_index(space, va, i) * 8);
+        pte  = mem.read(addr);
+        if (pte[0] && pte[3:1] == 3'b000) begin
+          table_ppn = sst_pte_ppn(pte);
+        end else begin
+          if (!create) return '0;
+          table_ppn = (space.kind == SPACE_GUEST) ? new_guest_table(space.vm) : alloc_table();
+          mem.write(addr, sst_make_pte(table_ppn, FLAGS_TABLE));
+        end
+      end
+
+      if (!table_host_page(space, table_ppn, hppn)) return '0;
+      return (sst_pa_t'(hppn) << PAGE_SHIFT) + sst_pa_t'(entry_index(space, va, int'(level)) * 8);
+    endfunction
+
+    function sst_word_t read_pte(sst_pt_space space, sst_word_t va, sst_level_e level);
+      sst_pa_t addr = pte_addr(space, va, level, 1'b0);
+      if (addr == '0) return '0;
+      return mem.read(addr);
+    endfunction
+
+    function void write_pte(sst_pt_space space, sst_word_t va, sst_level_e level, sst_word_t pte);
+      sst_pa_t addr = pte_addr(space, va, level, 1'b1);
+      if (addr == '0) $fatal(1, "sst_pt_builder: no entry for va %h at level %0d", va, level);
+      mem.write(addr, pte);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Mapping records
+    // -------------------------------------------------------------------------
+    function void forget(sst_pt_space space, sst_word_t base, sst_level_e level);
+      space = leaf_space(space);
+      for (int i = space.mappings.size() - 1; i >= 0; i--)
+        if (space.mappings[i].overlaps(base, level)) space.mappings.delete(i);
+    endfunction
+
+    function sst_pt_mapping find_mapping(sst_pt_space space, sst_word_t va);
+      space = leaf_space(space);
+      foreach (space.mappings[i]) if (space.mappings[i].covers(va)) return space.mappings[i];
+      return null;
+    endfunction
+
+    function bit range_free(sst_pt_space space, sst_word_t base, sst_level_e level);
+      space = leaf_space(space);
+      foreach (space.mappings[i]) if (space.mappings[i].overlaps(base, level)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Edits
+    // -------------------------------------------------------------------------
+    function sst_pt_mapping map(sst_pt_space space, sst_word_t va, sst_ppn_t ppn, sst_level_e level,
+                                bit [7:0] flags);
+      sst_pt_mapping record = new();
+      sst_word_t     base   = va & ~(sst_page_bytes(level) - 1);
+      sst_pa_t       addr   = pte_addr(space, base, level, 1'b1);
+      if (addr == '0) $fatal(1, "sst_pt_builder: cannot map va %h at level %0d", va, level);
+      mem.write(addr, sst_make_pte(ppn, flags));
+      forget(space, base, level);
+      record.va    = base;
+      record.level = level;
+      record.ppn   = ppn;
+      record.flags = flags;
+      leaf_space(space).mappings.push_back(record);
+      return record;
+    endfunction
+
+    function void unmap(sst_pt_space space, sst_word_t va, sst_level_e level);
+      sst_word_t base = va & ~(sst_page_bytes(level) - 1);
+      sst_pa_t   addr = pte_addr(space, base, level, 1'b0);
+      if (addr != '0) mem.write(addr, '0);
+      forget(space, base, level);
+    endfunction
+
+    function void set_flags(sst_pt_space space, sst_word_t va, sst_level_e level, bit [7:0] flags);
+      sst_pa_t       addr   = pte_addr(space, va, level, 1'b0);
+      sst_pt_mapping record = find_mapping(space, va);
+      if (addr == '0) $fatal(1, "sst_pt_builder: no entry for va %h at level %0d", va, level);
+      mem.write(addr, {mem.read(addr)[63:8], flags});
+      if (record != null && record.level == level) record.flags = flags;
+    endfunction
+
+    function void remap(sst_pt_space space, sst_word_t va, sst_level_e level, sst_ppn_t ppn);
+      sst_pa_t       addr   = pte_addr(space, va, level, 1'b0);
+      sst_pt_mapping record = find_mapping(space, va);
+      sst_word_t     pte;
+      if (addr == '0) $fatal(1, "sst_pt_builder: no entry for va %h at level %0d", va, level);
+      pte                          = mem.read(addr);
+      pte[PTE_PPN_LSB+:PPN_W]      = ppn;
+      mem.write(addr, pte);
+      if (record != null && record.level == level) record.ppn = ppn;
+    endfunction
+
+    // The entry at va and level is damaged in place. The pointer kinds expect
+    // a pointer PTE there, CORRUPT_NONLEAF_AT_L0 writes one at level 0, and
+    // CORRUPT_MISALIGNED expects a superpage leaf.
+    function void corrupt(sst_pt_space space, sst_word_t va, sst_level_e level, sst_corrupt_e kind);
+      sst_pa_t   addr = pte_addr(space, va, level, 1'b1);
+      sst_word_t pte  = mem.read(addr);
+      if (addr == '0) $fatal(1, "sst_pt_builder: cannot reach va %h at level %0d", va, level);
+      case (kind)
+        CORRUPT_INVALID:       pte[0] = 1'b0;
+        CORRUPT_W_NO_R:        pte[2:1] = 2'b10;
+        CORRUPT_RESERVED:      pte[PTE_RESERVED_LSB+int'(rng.below(64'(64 - PTE_RESERVED_LSB)))] = 1'b1;
+        CORRUPT_NONLEAF_A:     pte[6] = 1'b1;
+        CORRUPT_NONLEAF_D:     pte[7] = 1'b1;
+        CORRUPT_NONLEAF_U:     pte[4] = 1'b1;
+        CORRUPT_NONLEAF_AT_L0: pte = sst_make_pte(alloc_table(), FLAGS_TABLE);
+        CORRUPT_MISALIGNED:    pte[PTE_PPN_LSB] = 1'b1;
+        default:               ;
+      endcase
+      mem.write(addr, pte);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Random placement
+    // -------------------------------------------------------------------------
+    // Data pages are never read by a walk, so any aligned PPN outside the
+    // table region will do.
+    function sst_ppn_t random_ppn(sst_level_e level);
+      sst_word_t bytes = sst_page_bytes(level);
+      sst_word_t base;
+      repeat (64) begin
+        base = rng.next() & ((sst_word_t'(1) << PA_W) - 1) & ~(bytes - 1);
+        if (base + bytes <= sst_word_t'(table_base) || base >= sst_word_t'(table_limit)) break;
+      end
+      return sst_ppn_t'(base >> PAGE_SHIFT);
+    endfunction
+
+    // A canonical VA for a first stage, or a GPA clear of the first 512 GiB
+    // (which holds the guest table pages) for a G stage.
+    function sst_word_t random_va(sst_pt_space space, sst_level_e level);
+      sst_word_t   bytes = sst_page_bytes(level);
+      sst_pt_space leaf  = leaf_space(space);
+      int          bits;
+      sst_word_t   value;
+      if (leaf.kind == SPACE_G) begin
+        bits  = (leaf.mode == MODE_SV48) ? SV48X4_GPA_BITS : SV39X4_GPA_BITS;
+        value = rng.range(sst_word_t'(1) << 39, (sst_word_t'(1) << bits) - 1) & ~(bytes - 1);
+        return value;
+      end
+      bits  = (leaf.mode == MODE_SV48) ? SV48_VA_BITS : SV39_VA_BITS;
+      value = rng.next() & ((sst_word_t'(1) << bits) - 1) & ~(bytes - 1);
+      if (value[bits-1]) value |= ~((sst_word_t'(1) << bits) - 1);
+      return value;
+    endfunction
+
+    function sst_level_e top_level(sst_pt_space space);
+      return sst_level_e'(sst_mode_levels(leaf_space(space).mode) - 1);
+    endfunction
+
+    function sst_pt_mapping map_random(sst_pt_space space, sst_level_e level, bit [7:0] flags);
+      sst_word_t  va;
+      sst_level_e g_level;
+      bit         found = 1'b0;
+      repeat (64) begin
+        va = random_va(space, level);
+        if (range_free(space, va, level)) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) return null;
+      if (space.kind != SPACE_GUEST || space.mode == MODE_BARE || space.vm.g_space.mode == MODE_BARE)
+        return map(space, va, random_ppn(level), level, flags);
+      g_level = sst_level_e'(rng.below(64'(top_level(space.vm.g_space)) + 1));
+      return map_guest(space, va, level, flags, g_level, FLAGS_URWX_AD, 2);
+    endfunction
+
+    function sst_pt_mapping map_guest(sst_pt_space space, sst_word_t va, sst_level_e s1_level,
+                                      bit [7:0] s1_flags, sst_level_e g_level, bit [7:0] g_flags,
+                                      int unsigned g_pages = 1);
+      sst_pt_vm      vm = space.vm;
+      sst_pt_mapping record;
+      sst_level_e    span;
+      sst_word_t     gpa;
+      sst_word_t     offset;
+      sst_word_t     count;
+      bit            found = 1'b0;
+
+      if (space.mode == MODE_BARE) return map(space, va, random_ppn(g_level), g_level, g_flags);
+      if (vm.g_space.mode == MODE_BARE) return map(space, va, random_ppn(s1_level), s1_level, s1_flags);
+
+      if (g_level > top_level(vm.g_space)) g_level = top_level(vm.g_space);
+      span = (s1_level > g_level) ? s1_level : g_level;
+      repeat (64) begin
+        gpa = random_va(vm.g_space, span);
+        if (range_free(vm.g_space, gpa, span)) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) return null;
+
+      record = map(space, va, sst_ppn_t'(gpa >> PAGE_SHIFT), s1_level, s1_flags);
+      if (g_level >= s1_level) begin
+        void'(map(vm.g_space, gpa, random_ppn(g_level), g_level, g_flags));
+        record.backed_offset.push_back('0);
+        record.backed_level.push_back(s1_level);
+        return record;
+      end
+
+      count = sst_page_bytes(s1_level) / sst_page_bytes(g_level);
+      for (int unsigned k = 0; k < g_pages && 64'(k) < count; k++) begin
+        offset = rng.below(count) * sst_page_bytes(g_level);
+        if (!range_free(vm.g_space, gpa + offset, g_level)) continue;
+        void'(map(vm.g_space, gpa + offset, random_ppn(g_level), g_level, g_flags));
+        record.backed_offset.push_back(offset);
+        record.backed_level.push_back(g_level);
+      end
+      return record;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // sst_ref_request and sst_ref_picker
+  // ===========================================================================
+  // A constrained random request drawn from what a builder mapped. mapping is
+  // null for a deliberately unmapped address.
+  class sst_ref_request;
+    sst_word_t     va;
+    sst_attr_t     attr;
+    sst_ctx_t      ctx;
+    sst_pt_space   space;
+    sst_pt_mapping mapping;
+  endclass
+
+  // Shared stimulus helper for the core models. Percentages are knobs, and
+  // noncanonical_pct is a share of the unmapped requests (a GPA out of range
+  // for a G-stage-only context).
+  //   new(builder, seed)
+  //   pick(instruction)                 any space, the instruction port sends
+  //                                     fetches, data port loads and stores
+  //   pick_in(space, instruction)       one space
+  //   pick_same_page(base, instruction) same 4 KiB page and context, new
+  //                                     offset and attributes
+  class sst_ref_picker;
+    sst_pt_builder builder;
+    sst_ref_rng    rng;
+    int unsigned   unmapped_pct     = 8;
+    int unsigned   noncanonical_pct = 25;
+    int unsigned   store_pct        = 40;
+    int unsigned   priv_match_pct   = 85;
+    int unsigned   sum_pct          = 40;
+    int unsigned   mxr_pct          = 20;
+    int unsigned   g_mxr_pct        = 10;
+
+    function new(sst_pt_builder source, bit [63:0] seed);
+      builder = source;
+      rng     = new(seed);
+    endfunction
+
+    function sst_ref_request pick(bit instruction);
+      if (builder.spaces.size() == 0) $fatal(1, "sst_ref_picker: the builder has no address space");
+      return pick_in(builder.spaces[rng.below(64'(builder.spaces.size()))], instruction);
+    endfunction
+
+    function sst_ref_request pick_in(sst_pt_space space, bit instruction);
+      sst_ref_request request = new();
+      sst_pt_space    leaf    = builder.leaf_space(space);
+      sst_pt_mapping  record;
+      sst_word_t      offset;
+      int unsigned    part;
+
+      request.space = space;
+      request.ctx   = space.ctx();
+
+      if (leaf.mappings.size() == 0 || rng.chance(unmapped_pct)) begin
+        request.va = builder.random_va(space, LEVEL_4K) | rng.below(64'h1000);
+        if (rng.chance(noncanonical_pct)) request.va[62] = !request.va[62];
+        request.mapping = null;
+      end else begin
+        record = leaf.mappings[rng.below(64'(leaf.mappings.size()))];
+        if (record.backed_offset.size() != 0 && rng.chance(90)) begin
+          part   = int'(rng.below(64'(record.backed_offset.size())));
+          offset = record.backed_offset[part] + rng.below(sst_page_bytes(record.backed_level[part]));
+        end else begin
+          offset = rng.below(sst_page_bytes(record.level));
+        end
+        request.va      = record.va + offset;
+        request.mapping = record;
+      end
+
+      request.attr = draw_attr(request, instruction);
+      return request;
+    endfunction
+
+    function sst_ref_request pick_same_page(sst_ref_request base, bit instruction);
+      sst_ref_request request = new();
+      request.space   = base.space;
+      request.ctx     = base.ctx;
+      request.mapping = base.mapping;
+      request.va      = {base.va[63:PAGE_SHIFT], 12'h000} | rng.below(64'h1000);
+      request.attr    = draw_attr(request, instruction);
+      return request;
+    endfunction
+
+    // The privilege mostly matches the page's U bit so that most requests
+    // pass. G-stage pages are always U, so G-stage-only contexts draw freely.
+    function sst_attr_t draw_attr(sst_ref_request request, bit instruction);
+      sst_attr_t attr;
+      bit        user_page;
+      attr.access = instruction ? ACCESS_FETCH : (rng.chance(store_pct) ? ACCESS_STORE : ACCESS_LOAD);
+      if (request.mapping != null && request.space.mode != MODE_BARE && rng.chance(priv_match_pct)) begin
+        user_page = request.mapping.flags[4];
+        attr.priv = user_page ? PRIV_U : PRIV_S;
+      end else begin
+        attr.priv = rng.chance(50) ? PRIV_U : PRIV_S;
+      end
+      attr.s1_sum = rng.chance(sum_pct);
+      attr.g_mxr  = rng.chance(g_mxr_pct);
+      attr.s1_mxr = rng.chance(mxr_pct) || attr.g_mxr;
+      if (!request.ctx.virt) attr.g_mxr = attr.s1_mxr;
+      return attr;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,3 @@
+rtl/pkg/sst_pkg.sv
+dv/ref/sst_ref_pkg.sv
+dv/unit/ref/tb_ref.sv

@@ -1,0 +1,733 @@
+// =============================================================================
+// tb_ref.sv : directed and random self-test of the reference model
+// =============================================================================
+
+module tb_ref;
+
+  import sst_pkg::*;
+  import sst_ref_pkg::*;
+
+  localparam sst_pa_t   TABLE_BASE  = 56'h00_0001_0000_0000;
+  localparam sst_pa_t   TABLE_BYTES = 56'h00_0000_0400_0000;
+  localparam int        RANDOM_RUNS = 4000;
+
+  sst_ref_memory mem;
+  sst_pt_builder builder;
+  sst_ref_model  model;
+
+  int            errors = 0;
+  int            checks = 0;
+
+  // ---------------------------------------------------------------------------
+  // Check helpers
+  // ---------------------------------------------------------------------------
+  function automatic sst_attr_t make_attr(sst_access_e access, sst_priv_e priv, bit sum = 1'b0,
+                                          bit mxr = 1'b0, bit g_mxr = 1'b0);
+    sst_attr_t attr;
+    attr.access = access;
+    attr.priv   = priv;
+    attr.s1_sum = sum;
+    attr.s1_mxr = mxr;
+    attr.g_mxr  = g_mxr;
+    return attr;
+  endfunction
+
+  function automatic void fail(string label, string detail);
+    errors++;
+    $display("FAIL %s: %s", label, detail);
+  endfunction
+
+  function automatic void expect_ok(string label, sst_ref_result result, sst_ppn_t ppn, sst_level_e level);
+    checks++;
+    if (result.fault != FAULT_NONE || result.ppn != ppn || result.level != level)
+      fail(label, $sformatf("%s, expected ppn %h level %0d", result.sprint(), ppn, level));
+  endfunction
+
+  function automatic void expect_fault(string label, sst_ref_result result, sst_fault_e fault);
+    checks++;
+    if (result.fault != fault) fail(label, $sformatf("%s, expected %s", result.sprint(), fault.name()));
+  endfunction
+
+  function automatic void expect_guest(string label, sst_ref_result result, sst_pa_t gpa, bit implicit);
+    checks++;
+    if (result.fault != FAULT_GUEST_PAGE || result.fault_gpa != gpa || result.fault_implicit != implicit)
+      fail(label, $sformatf("%s, expected guest-page fault gpa %h implicit %0d", result.sprint(), gpa,
+                            implicit));
+  endfunction
+
+  function automatic void expect_updates(string label, sst_ref_result result, sst_pa_t addr[$],
+                                         sst_word_t value[$]);
+    checks++;
+    if (result.ad_updates.size() != addr.size()) begin
+      fail(label, $sformatf("%0d A/D updates, expected %0d", result.ad_updates.size(), addr.size()));
+      return;
+    end
+    foreach (addr[i])
+      if (result.ad_updates[i].addr != addr[i] || result.ad_updates[i].value != value[i])
+        fail(label, $sformatf("update %0d is %h <= %h, expected %h <= %h", i, result.ad_updates[i].addr,
+                              result.ad_updates[i].value, addr[i], value[i]));
+  endfunction
+
+  function automatic void expect_true(string label, bit condition, string detail = "");
+    checks++;
+    if (!condition) fail(label, detail);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  sst_attr_t     s_load;
+  sst_attr_t     s_store;
+  sst_attr_t     s_fetch;
+  sst_attr_t     u_load;
+  sst_attr_t     u_store;
+  sst_attr_t     u_fetch;
+
+  sst_pt_space   host39;
+  sst_pt_space   host48;
+  sst_pt_vm      vm39;
+  sst_pt_vm      vm48;
+  sst_pt_vm      vm_bare;
+  sst_pt_space   guest39;
+  sst_pt_space   guest48;
+  sst_pt_space   guest48_on39;
+  sst_pt_space   gonly39;
+  sst_pt_space   gonly48;
+  sst_pt_space   vsonly;
+
+  function automatic sst_ref_result run(sst_pt_space space, sst_word_t va, sst_attr_t attr, bit hw_ad = 1'b1);
+    return model.translate(va, attr, space.ctx(), hw_ad);
+  endfunction
+
+  // GPA of the VS PTE that a walk reads at a level
+  function automatic sst_pa_t vs_pte_gpa(sst_ppn_t table_gppn, sst_word_t va, int level);
+    return (sst_pa_t'(table_gppn) << 12) + sst_pa_t'(((va >> (12 + 9 * level)) & 64'h1ff) * 8);
+  endfunction
+
+  // table page (as written in the PTE) of the VS walk of va at a level
+  function automatic sst_ppn_t vs_table(sst_pt_space space, sst_word_t va, int level);
+    sst_ppn_t table_ppn = space.root;
+    for (int i = int'(sst_mode_levels(space.mode)) - 1; i > level; i--)
+      table_ppn = sst_pte_ppn(builder.read_pte(space, va, sst_level_e'(i)));
+    return table_ppn;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Single stage
+  // ---------------------------------------------------------------------------
+  task automatic test_single_stage();
+    sst_ref_result result;
+    sst_pa_t       addr[$];
+    sst_word_t     value[$];
+    sst_pa_t       pte_addr;
+    sst_word_t     pte;
+
+    // page sizes
+    void'(builder.map(host39, 64'h0000_0000_1234_5000, 44'h0_0abc_d123, LEVEL_4K, FLAGS_RW_AD));
+    expect_ok("sv39 4K leaf gives its own PPN", run(host39, 64'h0000_0000_1234_5678, s_load), 44'h0_0abc_d123,
+              LEVEL_4K);
+    void'(builder.map(host39, 64'h0000_0000_4020_0000, 44'h0_0008_0200, LEVEL_2M, FLAGS_RW_AD));
+    expect_ok("sv39 2M leaf adds VPN[0] to the PPN", run(host39, 64'h0000_0000_4023_4567, s_load),
+              44'h0_0008_0234, LEVEL_2M);
+    void'(builder.map(host39, 64'hffff_ffc0_0000_0000, 44'h0_0040_0000, LEVEL_1G, FLAGS_RWX_AD));
+    expect_ok("sv39 1G leaf at the root, negative canonical VA", run(host39, 64'hffff_ffc0_1234_5678, s_fetch),
+              44'h0_0041_2345, LEVEL_1G);
+    void'(builder.map(host48, 64'h0000_0080_0000_0000, 44'h0_1000_0000, LEVEL_512G, FLAGS_RW_AD));
+    expect_ok("sv48 512G leaf at the root", run(host48, 64'h0000_00ab_cdef_1234, s_store), 44'h0_12bc_def1,
+              LEVEL_512G);
+    void'(builder.map(host48, 64'hffff_8000_0000_3000, 44'h0_0000_0077, LEVEL_4K, FLAGS_RW_AD));
+    expect_ok("sv48 4K leaf after four levels", run(host48, 64'hffff_8000_0000_3008, s_load), 44'h0_0000_0077,
+              LEVEL_4K);
+    expect_true("sv48 4K walk reads four PTEs", run(host48, 64'hffff_8000_0000_3008, s_load).reads.size() == 4);
+
+    // canonical address check
+    expect_fault("sv39 VA bit 39 differs from bit 38", run(host39, 64'h0000_0080_1234_5000, s_load), FAULT_PAGE);
+    expect_fault("sv39 VA bit 63 differs from bit 38", run(host39, 64'h8000_0000_1234_5000, s_load), FAULT_PAGE);
+    expect_fault("sv48 VA bit 48 differs from bit 47", run(host48, 64'h0001_0000_0000_3000, s_load), FAULT_PAGE);
+    expect_ok("sv48 accepts a VA that sv39 rejects", run(host48, 64'h0000_0080_0000_0000, s_load),
+              44'h0_1000_0000, LEVEL_512G);
+
+    // reserved encodings
+    expect_fault("unmapped page reads V=0", run(host39, 64'h0000_0000_1234_7000, s_load), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0000_1234_6000, 44'h1, LEVEL_4K, FLAG_V | FLAG_W | FLAG_A | FLAG_D));
+    expect_fault("W without R is reserved", run(host39, 64'h0000_0000_1234_6000, s_load), FAULT_PAGE);
+    for (int bit_index = 54; bit_index < 64; bit_index++) begin
+      void'(builder.map(host39, 64'h0000_0000_1234_8000, 44'h2, LEVEL_4K, FLAGS_RW_AD));
+      pte_addr = builder.pte_addr(host39, 64'h0000_0000_1234_8000, LEVEL_4K, 1'b0);
+      pte      = mem.read(pte_addr);
+      pte[bit_index] = 1'b1;
+      mem.write(pte_addr, pte);
+      expect_fault($sformatf("leaf bit %0d set (N, PBMT or reserved)", bit_index),
+                   run(host39, 64'h0000_0000_1234_8000, s_load), FAULT_PAGE);
+    end
+    void'(builder.map(host39, 64'h0000_0000_1234_8000, 44'h2, LEVEL_4K, FLAGS_RW_AD));
+    pte_addr = builder.pte_addr(host39, 64'h0000_0000_1234_8000, LEVEL_4K, 1'b0);
+    mem.write(pte_addr, mem.read(pte_addr) | (64'h3 << 8));
+    expect_ok("RSW bits are ignored", run(host39, 64'h0000_0000_1234_8000, s_load), 44'h2, LEVEL_4K);
+
+    void'(builder.map(host39, 64'h0000_0010_0000_0000, 44'h3, LEVEL_4K, FLAGS_RW_AD));
+    builder.corrupt(host39, 64'h0000_0010_0000_0000, LEVEL_2M, CORRUPT_NONLEAF_A);
+    expect_fault("pointer PTE with A set", run(host39, 64'h0000_0010_0000_0000, s_load), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0011_0000_0000, 44'h3, LEVEL_4K, FLAGS_RW_AD));
+    builder.corrupt(host39, 64'h0000_0011_0000_0000, LEVEL_1G, CORRUPT_NONLEAF_D);
+    expect_fault("pointer PTE with D set", run(host39, 64'h0000_0011_0000_0000, s_load), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0012_0000_0000, 44'h3, LEVEL_4K, FLAGS_RW_AD));
+    builder.corrupt(host39, 64'h0000_0012_0000_0000, LEVEL_2M, CORRUPT_NONLEAF_U);
+    expect_fault("pointer PTE with U set", run(host39, 64'h0000_0012_0000_0000, s_load), FAULT_PAGE);
+    builder.corrupt(host39, 64'h0000_0013_0000_0000, LEVEL_4K, CORRUPT_NONLEAF_AT_L0);
+    expect_fault("pointer PTE at level 0", run(host39, 64'h0000_0013_0000_0000, s_load), FAULT_PAGE);
+
+    // misaligned superpages
+    void'(builder.map(host39, 64'h0000_0014_0020_0000, 44'h0_0008_0201, LEVEL_2M, FLAGS_RW_AD));
+    expect_fault("2M leaf with PPN[0] bit 0 set", run(host39, 64'h0000_0014_0020_0000, s_load), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0015_4000_0000, 44'h0_0040_0200, LEVEL_1G, FLAGS_RW_AD));
+    expect_fault("1G leaf with PPN[1] nonzero", run(host39, 64'h0000_0015_4000_0000, s_load), FAULT_PAGE);
+    void'(builder.map(host48, 64'h0000_0100_0000_0000, 44'h0_1000_0000 | 44'h4_0000, LEVEL_512G, FLAGS_RW_AD));
+    expect_fault("512G leaf with PPN[2] nonzero", run(host48, 64'h0000_0100_0000_0000, s_load), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0016_0020_0000, 44'h0_0008_0200, LEVEL_2M, FLAGS_RW_AD));
+    builder.corrupt(host39, 64'h0000_0016_0020_0000, LEVEL_2M, CORRUPT_MISALIGNED);
+    expect_fault("builder misaligns a 2M leaf", run(host39, 64'h0000_0016_0020_0000, s_load), FAULT_PAGE);
+
+    // U and SUM
+    void'(builder.map(host39, 64'h0000_0020_0000_0000, 44'h10, LEVEL_4K, FLAGS_URWX_AD));
+    expect_ok("U page, user load", run(host39, 64'h0000_0020_0000_0000, u_load), 44'h10, LEVEL_4K);
+    expect_fault("U page, supervisor load, SUM clear", run(host39, 64'h0000_0020_0000_0000, s_load), FAULT_PAGE);
+    expect_ok("U page, supervisor load, SUM set",
+              run(host39, 64'h0000_0020_0000_0000, make_attr(ACCESS_LOAD, PRIV_S, 1'b1)), 44'h10, LEVEL_4K);
+    expect_ok("U page, supervisor store, SUM set",
+              run(host39, 64'h0000_0020_0000_0000, make_attr(ACCESS_STORE, PRIV_S, 1'b1)), 44'h10, LEVEL_4K);
+    expect_fault("U page, supervisor fetch, SUM does not apply",
+                 run(host39, 64'h0000_0020_0000_0000, make_attr(ACCESS_FETCH, PRIV_S, 1'b1)), FAULT_PAGE);
+    expect_ok("U page, user fetch", run(host39, 64'h0000_0020_0000_0000, u_fetch), 44'h10, LEVEL_4K);
+    expect_fault("supervisor page, user load", run(host39, 64'h0000_0000_1234_5000, u_load), FAULT_PAGE);
+
+    // R, W, X and MXR
+    void'(builder.map(host39, 64'h0000_0020_0000_1000, 44'h11, LEVEL_4K, FLAG_V | FLAG_X | FLAG_A | FLAG_D));
+    expect_fault("execute-only page, load, MXR clear", run(host39, 64'h0000_0020_0000_1000, s_load), FAULT_PAGE);
+    expect_ok("execute-only page, load, MXR set",
+              run(host39, 64'h0000_0020_0000_1000, make_attr(ACCESS_LOAD, PRIV_S, 1'b0, 1'b1)), 44'h11, LEVEL_4K);
+    expect_fault("execute-only page, store, MXR set",
+                 run(host39, 64'h0000_0020_0000_1000, make_attr(ACCESS_STORE, PRIV_S, 1'b0, 1'b1)), FAULT_PAGE);
+    expect_ok("execute-only page, fetch", run(host39, 64'h0000_0020_0000_1000, s_fetch), 44'h11, LEVEL_4K);
+    expect_fault("read-write page, fetch", run(host39, 64'h0000_0000_1234_5000, s_fetch), FAULT_PAGE);
+    void'(builder.map(host39, 64'h0000_0020_0000_2000, 44'h12, LEVEL_4K, FLAG_V | FLAG_R | FLAG_A | FLAG_D));
+    expect_fault("copy-on-write page, store", run(host39, 64'h0000_0020_0000_2000, s_store), FAULT_PAGE);
+    expect_ok("copy-on-write page, load", run(host39, 64'h0000_0020_0000_2000, s_load), 44'h12, LEVEL_4K);
+
+    // A and D
+    void'(builder.map(host39, 64'h0000_0020_0000_3000, 44'h13, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W));
+    pte_addr = builder.pte_addr(host39, 64'h0000_0020_0000_3000, LEVEL_4K, 1'b0);
+    result   = run(host39, 64'h0000_0020_0000_3000, s_load);
+    expect_ok("A clear, load, hardware update", result, 44'h13, LEVEL_4K);
+    addr  = '{pte_addr};
+    value = '{sst_make_pte(44'h13, FLAG_V | FLAG_R | FLAG_W | FLAG_A)};
+    expect_updates("A clear, load sets A only", result, addr, value);
+    result = run(host39, 64'h0000_0020_0000_3000, s_store);
+    value  = '{sst_make_pte(44'h13, FLAG_V | FLAG_R | FLAG_W | FLAG_A | FLAG_D)};
+    expect_updates("A and D clear, store sets both", result, addr, value);
+    expect_fault("A clear, load, hardware update off", run(host39, 64'h0000_0020_0000_3000, s_load, 1'b0),
+                 FAULT_PAGE);
+    expect_true("memory untouched by translate", mem.read(pte_addr) == sst_make_pte(44'h13, FLAG_V | FLAG_R | FLAG_W));
+    result = run(host39, 64'h0000_0020_0000_3000, s_load);
+    model.commit(result);
+    expect_true("commit writes A", mem.read(pte_addr) == sst_make_pte(44'h13, FLAG_V | FLAG_R | FLAG_W | FLAG_A));
+    result = run(host39, 64'h0000_0020_0000_3000, s_load);
+    expect_true("A set, load needs no update", result.ad_updates.size() == 0);
+    result = run(host39, 64'h0000_0020_0000_3000, s_store);
+    value  = '{sst_make_pte(44'h13, FLAG_V | FLAG_R | FLAG_W | FLAG_A | FLAG_D)};
+    expect_updates("D clear, store sets D", result, addr, value);
+    expect_fault("D clear, store, hardware update off", run(host39, 64'h0000_0020_0000_3000, s_store, 1'b0),
+                 FAULT_PAGE);
+    expect_ok("D clear, load, hardware update off", run(host39, 64'h0000_0020_0000_3000, s_load, 1'b0), 44'h13,
+              LEVEL_4K);
+    void'(builder.map(host39, 64'h0000_0020_0000_4000, 44'h14, LEVEL_4K, FLAG_V | FLAG_R));
+    result = run(host39, 64'h0000_0020_0000_4000, s_store);
+    expect_fault("denied store to an A-clear page", result, FAULT_PAGE);
+    expect_true("denied access makes no A/D update", result.ad_updates.size() == 0);
+
+    // global and ASID
+    void'(builder.map(host39, 64'h0000_0021_0000_0000, 44'h15, LEVEL_4K, FLAGS_RW_AD | FLAG_G));
+    expect_true("global leaf reports G", run(host39, 64'h0000_0021_0000_0000, s_load).s1_perm.g);
+    pte_addr = builder.pte_addr(host39, 64'h0000_0021_0000_0000, LEVEL_1G, 1'b0);
+    mem.write(pte_addr, mem.read(pte_addr) | 64'(FLAG_G));
+    void'(builder.map(host39, 64'h0000_0021_0000_1000, 44'h16, LEVEL_4K, FLAGS_RW_AD));
+    expect_true("global pointer PTE makes the leaf global", run(host39, 64'h0000_0021_0000_1000, s_load).s1_perm.g);
+    expect_true("local leaf reports no G", !run(host39, 64'h0000_0000_1234_5000, s_load).s1_perm.g);
+    begin
+      sst_ctx_t other = host39.ctx();
+      other.asid = 16'hbeef;
+      expect_ok("ASID does not change a fresh walk",
+                model.translate(64'h0000_0000_1234_5000, s_load, other, 1'b1), 44'h0_0abc_d123, LEVEL_4K);
+    end
+
+    // access fault
+    void'(builder.map(host39, 64'h0000_0022_0000_0000, 44'h17, LEVEL_4K, FLAGS_RW_AD));
+    pte_addr = builder.pte_addr(host39, 64'h0000_0022_0000_0000, LEVEL_4K, 1'b0);
+    mem.set_error_page(pte_addr[PA_W-1:12], 1'b1);
+    expect_fault("bus error on a leaf PTE read", run(host39, 64'h0000_0022_0000_0000, s_load), FAULT_ACCESS);
+    mem.set_error_page(pte_addr[PA_W-1:12], 1'b0);
+    expect_ok("error cleared", run(host39, 64'h0000_0022_0000_0000, s_load), 44'h17, LEVEL_4K);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two stages
+  // ---------------------------------------------------------------------------
+  task automatic test_two_stage();
+    sst_ref_result result;
+    sst_pa_t       addr[$];
+    sst_word_t     value[$];
+    sst_pa_t       pte_addr;
+    sst_pa_t       g_addr;
+    sst_ppn_t      table_gppn;
+    sst_word_t     va;
+
+    // nested page sizes: VS 4K over G 4K
+    void'(builder.map(guest39, 64'h0000_0000_0040_0000, 44'h0_0100_0000, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_0000, 44'h0_0aaa_a000, LEVEL_4K, FLAGS_URWX_AD));
+    result = run(guest39, 64'h0000_0000_0040_0123, u_load);
+    expect_ok("VS 4K over G 4K", result, 44'h0_0aaa_a000, LEVEL_4K);
+    expect_true("sv39 over sv39x4 reads 3 x (3 + 1) + 3 PTEs", result.reads.size() == 15,
+                $sformatf("%0d reads", result.reads.size()));
+    expect_true("guest page reported", result.gppn == 44'h0_0100_0000);
+
+    // VS 2M over G 4K, VS 4K over G 1G, VS 1G over G 2M
+    void'(builder.map(guest39, 64'h0000_0000_4000_0000, 44'h0_0100_0200, LEVEL_2M, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0023_4000, 44'h0_0bbb_b000, LEVEL_4K, FLAGS_URWX_AD));
+    result = run(guest39, 64'h0000_0000_4003_4567, u_load);
+    expect_ok("VS 2M over G 4K combines to 4K", result, 44'h0_0bbb_b000, LEVEL_4K);
+    expect_true("VS 2M over G 4K stage levels", result.s1_level == LEVEL_2M && result.g_level == LEVEL_4K);
+    void'(builder.map(guest39, 64'h0000_0000_8000_0000, 44'h0_0800_0005, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0080_0000_0000, 44'h0_0c00_0000, LEVEL_1G, FLAGS_URWX_AD));
+    result = run(guest39, 64'h0000_0000_8000_0010, u_store);
+    expect_ok("VS 4K over G 1G combines to 4K", result, 44'h0_0c00_0005, LEVEL_4K);
+    expect_true("VS 4K over G 1G stage levels", result.s1_level == LEVEL_4K && result.g_level == LEVEL_1G);
+    void'(builder.map(guest39, 64'h0000_0001_0000_0000, 44'h0_0c00_0000, LEVEL_1G, FLAGS_URWX_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_00c0_0420_0000, 44'h0_0d00_0200, LEVEL_2M, FLAGS_URWX_AD));
+    result = run(guest39, 64'h0000_0001_0423_4567, u_fetch);
+    expect_ok("VS 1G over G 2M combines to 2M", result, 44'h0_0d00_0234, LEVEL_2M);
+    void'(builder.map(guest39, 64'h0000_0001_4000_0000, 44'h0_0c10_0000, LEVEL_1G, FLAGS_URWX_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_00c1_0000_0000, 44'h0_0e00_0000, LEVEL_1G, FLAGS_URWX_AD));
+    result = run(guest39, 64'h0000_0001_4012_3456, u_load);
+    expect_ok("VS 1G over G 1G combines to 1G", result, 44'h0_0e00_0123, LEVEL_1G);
+
+    // VS sv48 over G sv48x4, 512G pages in both
+    void'(builder.map(guest48, 64'h0000_0080_0000_0000, 44'h0_1000_0000, LEVEL_512G, FLAGS_URW_AD));
+    void'(builder.map(vm48.g_space, 64'h0000_0100_0000_0000, 44'h0_4000_0000, LEVEL_512G, FLAGS_URWX_AD));
+    result = run(guest48, 64'h0000_00ab_cdef_1234, u_load);
+    expect_ok("VS 512G over G 512G", result, 44'h0_42bc_def1, LEVEL_512G);
+    void'(builder.map(guest48, 64'h0000_7000_0000_0000, 44'h0_0900_0001, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm48.g_space, 64'h0000_0090_0000_1000, 44'h0_0000_0999, LEVEL_4K, FLAGS_URWX_AD));
+    result = run(guest48, 64'h0000_7000_0000_0abc, u_load);
+    expect_ok("VS sv48 4K over G sv48x4 4K", result, 44'h0_0000_0999, LEVEL_4K);
+    expect_true("full nested sv48 walk reads 24 PTEs", result.reads.size() == 24,
+                $sformatf("%0d reads", result.reads.size()));
+
+    // VS sv48 over G sv39x4
+    void'(builder.map(guest48_on39, 64'hffff_8000_0000_0000, 44'h0_0100_0010, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0001_0000, 44'h0_0fff_0000, LEVEL_4K, FLAGS_URWX_AD));
+    expect_ok("VS sv48 over G sv39x4", run(guest48_on39, 64'hffff_8000_0000_0008, u_load), 44'h0_0fff_0000,
+              LEVEL_4K);
+
+    // G-stage permissions of the final address
+    void'(builder.map(guest39, 64'h0000_0000_0040_1000, 44'h0_0100_0001, LEVEL_4K, FLAGS_URWX_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_1000, 44'h0_0aaa_a001, LEVEL_4K, FLAGS_RWX_AD));
+    expect_guest("G leaf with U clear", run(guest39, 64'h0000_0000_0040_1234, u_load), 56'h0010_0000_1000, 1'b0);
+    builder.set_flags(vm39.g_space, 64'h0000_0010_0000_1000, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U | FLAG_A | FLAG_D);
+    expect_guest("G read-only page, store", run(guest39, 64'h0000_0000_0040_1234, u_store), 56'h0010_0000_1000,
+                 1'b0);
+    expect_guest("G read-only page, fetch", run(guest39, 64'h0000_0000_0040_1234, u_fetch), 56'h0010_0000_1000,
+                 1'b0);
+    builder.set_flags(vm39.g_space, 64'h0000_0010_0000_1000, LEVEL_4K, FLAG_V | FLAG_X | FLAG_U | FLAG_A | FLAG_D);
+    expect_guest("G execute-only page, load, G MXR clear",
+                 run(guest39, 64'h0000_0000_0040_1234, make_attr(ACCESS_LOAD, PRIV_U, 1'b0, 1'b1, 1'b0)),
+                 56'h0010_0000_1000, 1'b0);
+    expect_ok("G execute-only page, load, G MXR set",
+              run(guest39, 64'h0000_0000_0040_1234, make_attr(ACCESS_LOAD, PRIV_U, 1'b0, 1'b1, 1'b1)),
+              44'h0_0aaa_a001, LEVEL_4K);
+    expect_ok("G execute-only page, fetch", run(guest39, 64'h0000_0000_0040_1234, u_fetch), 44'h0_0aaa_a001,
+              LEVEL_4K);
+    expect_ok("VS U page, supervisor load with SUM, G allows",
+              run(guest39, 64'h0000_0000_0040_0000, make_attr(ACCESS_LOAD, PRIV_S, 1'b1)), 44'h0_0aaa_a000,
+              LEVEL_4K);
+    expect_fault("VS U page, supervisor load without SUM", run(guest39, 64'h0000_0000_0040_0000, s_load),
+                 FAULT_PAGE);
+
+    // first-stage MXR in a guest
+    void'(builder.map(guest39, 64'h0000_0000_0040_b000, 44'h0_0100_0000, LEVEL_4K, FLAG_V | FLAG_X | FLAG_U |
+                      FLAG_A | FLAG_D));
+    expect_fault("VS execute-only page, load, VS MXR clear", run(guest39, 64'h0000_0000_0040_b000, u_load),
+                 FAULT_PAGE);
+    expect_ok("VS execute-only page, load, VS MXR set",
+              run(guest39, 64'h0000_0000_0040_b000, make_attr(ACCESS_LOAD, PRIV_U, 1'b0, 1'b1)), 44'h0_0aaa_a000,
+              LEVEL_4K);
+
+    // VS leaf checks come before the G stage of the final address
+    void'(builder.map(guest39, 64'h0000_0000_0040_2000, 44'h0_0100_0002, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U |
+                      FLAG_A | FLAG_D));
+    expect_fault("VS store denied wins over an unmapped G page",
+                 run(guest39, 64'h0000_0000_0040_2000, u_store), FAULT_PAGE);
+    expect_guest("VS load allowed, G final unmapped", run(guest39, 64'h0000_0000_0040_2000, u_load),
+                 56'h0010_0000_2000, 1'b0);
+
+    // final GPA out of range
+    void'(builder.map(guest39, 64'h0000_0000_0040_3000, 44'h0_2000_0000, LEVEL_4K, FLAGS_URW_AD));
+    expect_guest("VS leaf GPA at 2^41 is above sv39x4", run(guest39, 64'h0000_0000_0040_3abc, u_load),
+                 56'h0200_0000_0000, 1'b0);
+    void'(builder.map(guest48, 64'h0000_0000_0040_3000, 44'h0_40_0000_0000, LEVEL_4K, FLAGS_URW_AD));
+    expect_guest("VS leaf GPA at 2^50 is above sv48x4", run(guest48, 64'h0000_0000_0040_3abc, u_load),
+                 56'h04_0000_0000_0000, 1'b0);
+
+    // G-stage encodings of the final address
+    void'(builder.map(guest39, 64'h0000_0000_0040_4000, 44'h0_0100_0004, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_4000, 44'h0_0aaa_a004, LEVEL_4K, FLAGS_URWX_AD));
+    builder.corrupt(vm39.g_space, 64'h0000_0010_0000_4000, LEVEL_4K, CORRUPT_RESERVED);
+    expect_guest("G leaf with a reserved bit", run(guest39, 64'h0000_0000_0040_4000, u_load), 56'h0010_0000_4000,
+                 1'b0);
+    void'(builder.map(guest39, 64'h0000_0000_0040_5000, 44'h0_0400_0000, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0040_0000_0000, 44'h0_0aaa_a001, LEVEL_2M, FLAGS_URWX_AD));
+    expect_guest("G 2M leaf misaligned", run(guest39, 64'h0000_0000_0040_5000, u_load), 56'h0040_0000_0000, 1'b0);
+    void'(builder.map(vm39.g_space, 64'h0000_0040_4000_0000, 44'h0_0aaa_a000, LEVEL_4K, FLAGS_URWX_AD));
+    builder.corrupt(vm39.g_space, 64'h0000_0040_4000_0000, LEVEL_2M, CORRUPT_NONLEAF_U);
+    void'(builder.map(guest39, 64'h0000_0000_0040_6000, 44'h0_0404_0000, LEVEL_4K, FLAGS_URW_AD));
+    expect_guest("G pointer PTE with U set", run(guest39, 64'h0000_0000_0040_6000, u_load), 56'h0040_4000_0000,
+                 1'b0);
+    builder.corrupt(vm39.g_space, 64'h0000_0040_8000_0000, LEVEL_4K, CORRUPT_NONLEAF_AT_L0);
+    void'(builder.map(guest39, 64'h0000_0000_0040_7000, 44'h0_0408_0000, LEVEL_4K, FLAGS_URW_AD));
+    expect_guest("G pointer PTE at level 0", run(guest39, 64'h0000_0000_0040_7000, u_load), 56'h0040_8000_0000,
+                 1'b0);
+    begin
+      sst_ctx_t odd_root = guest39.ctx();
+      odd_root.g_root = odd_root.g_root | 44'h3;
+      expect_ok("hgatp.PPN bits 1:0 are ignored",
+                model.translate(64'h0000_0000_0040_0123, u_load, odd_root, 1'b1), 44'h0_0aaa_a000, LEVEL_4K);
+    end
+
+    // implicit reads of VS PTEs
+    va         = 64'h0000_0000_0040_0123;
+    table_gppn = guest39.root;
+    g_addr     = builder.pte_addr(vm39.g_space, sst_word_t'(table_gppn) << 12, LEVEL_4K, 1'b0);
+    mem.write(g_addr, mem.read(g_addr) & ~64'(FLAG_V));
+    expect_guest("G mapping of the VS root invalid", run(guest39, va, u_load), vs_pte_gpa(table_gppn, va, 2), 1'b1);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_X | FLAG_U | FLAG_A | FLAG_D));
+    expect_guest("G mapping of the VS root lacks R", run(guest39, va, u_load), vs_pte_gpa(table_gppn, va, 2), 1'b1);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_X | FLAG_U | FLAG_A | FLAG_D));
+    expect_guest("G MXR does not make a VS PTE read pass",
+                 run(guest39, va, make_attr(ACCESS_LOAD, PRIV_U, 1'b0, 1'b1, 1'b1)), vs_pte_gpa(table_gppn, va, 2),
+                 1'b1);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAGS_RW_AD));
+    expect_guest("G mapping of the VS root lacks U", run(guest39, va, u_load), vs_pte_gpa(table_gppn, va, 2), 1'b1);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_R | FLAG_W | FLAG_U));
+    expect_guest("G A clear on the VS root, update off", run(guest39, va, u_load, 1'b0),
+                 vs_pte_gpa(table_gppn, va, 2), 1'b1);
+    result = run(guest39, va, u_load);
+    expect_ok("G A clear on the VS root, update on", result, 44'h0_0aaa_a000, LEVEL_4K);
+    addr  = '{g_addr};
+    value = '{sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A)};
+    expect_updates("implicit read sets G-stage A of the VS root page", result, addr, value);
+    result = run(guest39, va, u_store);
+    expect_updates("store walk sets only the implicit-read A", result, addr, value);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAGS_URW_AD));
+
+    table_gppn = vs_table(guest39, va, 0);
+    g_addr     = builder.pte_addr(vm39.g_space, sst_word_t'(table_gppn) << 12, LEVEL_4K, 1'b0);
+    mem.write(g_addr, '0);
+    expect_guest("G mapping of the VS leaf table invalid", run(guest39, va, u_load),
+                 vs_pte_gpa(table_gppn, va, 0), 1'b1);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAGS_URW_AD));
+    void'(builder.map(guest39, 64'h0000_0000_0060_0000, 44'h0_0100_0000, LEVEL_4K, FLAGS_URW_AD));
+    pte_addr = builder.pte_addr(guest39, 64'h0000_0000_0060_0000, LEVEL_2M, 1'b0);
+    mem.write(pte_addr, sst_make_pte(44'h0_2000_0000, FLAGS_TABLE));
+    expect_guest("VS pointer to a GPA above sv39x4", run(guest39, 64'h0000_0000_0060_0000, u_load),
+                 56'h0200_0000_0000, 1'b1);
+    mem.write(pte_addr, '0);
+    expect_fault("VS pointer invalid is a page fault", run(guest39, 64'h0000_0000_0060_0000, u_load), FAULT_PAGE);
+    begin
+      sst_ctx_t far_root = guest39.ctx();
+      far_root.s1_root = 44'h0_3000_0000;
+      expect_guest("vsatp root GPA above sv39x4", model.translate(64'h0000_0000_4000_0000, u_load, far_root, 1'b1),
+                   56'h0300_0000_0000 + 56'(8 * 1), 1'b1);
+    end
+
+    // implicit write of the VS leaf's A or D
+    void'(builder.map(guest39, 64'h0000_0000_0040_8000, 44'h0_0100_0000, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W |
+                      FLAG_U));
+    va         = 64'h0000_0000_0040_8000;
+    table_gppn = vs_table(guest39, va, 0);
+    g_addr     = builder.pte_addr(vm39.g_space, sst_word_t'(table_gppn) << 12, LEVEL_4K, 1'b0);
+    pte_addr   = builder.pte_addr(guest39, va, LEVEL_4K, 1'b0);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_R | FLAG_U | FLAG_A | FLAG_D));
+    expect_guest("VS A update needs G write on the table page", run(guest39, va, u_load),
+                 vs_pte_gpa(table_gppn, va, 0), 1'b1);
+    expect_fault("VS A clear, update off is a page fault", run(guest39, va, u_load, 1'b0), FAULT_PAGE);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A));
+    result = run(guest39, va, u_store);
+    expect_ok("VS A and D clear, G D clear on the table page", result, 44'h0_0aaa_a000, LEVEL_4K);
+    addr  = '{g_addr, pte_addr};
+    value = '{sst_make_pte(vm39.backing[table_gppn], FLAGS_URW_AD),
+              sst_make_pte(44'h0_0100_0000, FLAGS_URW_AD)};
+    expect_updates("G table page D first, then VS A and D", result, addr, value);
+    mem.write(g_addr, sst_make_pte(vm39.backing[table_gppn], FLAGS_URW_AD));
+    mem.write(pte_addr, sst_make_pte(44'h0_0100_0000, FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A));
+    expect_ok("VS D clear, load needs no write", run(guest39, va, u_load), 44'h0_0aaa_a000, LEVEL_4K);
+    expect_true("VS D clear, load makes no update", run(guest39, va, u_load).ad_updates.size() == 0);
+
+    // G-stage A and D of the final address
+    void'(builder.map(guest39, 64'h0000_0000_0040_9000, 44'h0_0100_0009, LEVEL_4K, FLAGS_URW_AD));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_9000, 44'h0_0aaa_a009, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W |
+                      FLAG_U));
+    g_addr = builder.pte_addr(vm39.g_space, 64'h0000_0010_0000_9000, LEVEL_4K, 1'b0);
+    expect_guest("G A clear, update off", run(guest39, 64'h0000_0000_0040_9abc, u_load, 1'b0), 56'h0010_0000_9000,
+                 1'b0);
+    result = run(guest39, 64'h0000_0000_0040_9abc, u_store);
+    addr   = '{g_addr};
+    value  = '{sst_make_pte(44'h0_0aaa_a009, FLAGS_URW_AD)};
+    expect_updates("G A and D clear, store sets both", result, addr, value);
+    mem.write(g_addr, sst_make_pte(44'h0_0aaa_a009, FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A));
+    expect_guest("G D clear, store, update off", run(guest39, 64'h0000_0000_0040_9abc, u_store, 1'b0),
+                 56'h0010_0000_9000, 1'b0);
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_9000, 44'h0_0aaa_a009, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U));
+    result = run(guest39, 64'h0000_0000_0040_9abc, u_store);
+    expect_guest("G store denied with A clear", result, 56'h0010_0000_9000, 1'b0);
+    expect_true("denied G store makes no update", result.ad_updates.size() == 0);
+
+    // VS and G A updates in one access
+    void'(builder.map(guest39, 64'h0000_0000_0040_a000, 44'h0_0100_000a, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W |
+                      FLAG_U));
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0000_a000, 44'h0_0aaa_a00a, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W |
+                      FLAG_U));
+    result = run(guest39, 64'h0000_0000_0040_a000, u_load);
+    addr   = '{builder.pte_addr(guest39, 64'h0000_0000_0040_a000, LEVEL_4K, 1'b0),
+               builder.pte_addr(vm39.g_space, 64'h0000_0010_0000_a000, LEVEL_4K, 1'b0)};
+    value  = '{sst_make_pte(44'h0_0100_000a, FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A),
+               sst_make_pte(44'h0_0aaa_a00a, FLAG_V | FLAG_R | FLAG_W | FLAG_U | FLAG_A)};
+    expect_updates("load sets VS A then G A", result, addr, value);
+    expect_fault("VS and G A clear, update off, VS faults first", run(guest39, 64'h0000_0000_0040_a000, u_load,
+                 1'b0), FAULT_PAGE);
+
+    // G-stage only and VS-stage only
+    void'(builder.map(vm39.g_space, 64'h0000_0123_4560_0000, 44'h0_0777_7000, LEVEL_4K, FLAGS_URWX_AD));
+    expect_ok("G only, VA is the GPA", run(gonly39, 64'h0000_0123_4560_0abc, s_load), 44'h0_0777_7000, LEVEL_4K);
+    expect_true("G only, three G reads", run(gonly39, 64'h0000_0123_4560_0abc, s_load).reads.size() == 3);
+    expect_guest("G only, GPA at 2^41 above sv39x4", run(gonly39, 64'h0000_0200_0000_0abc, s_load),
+                 56'h0200_0000_0abc, 1'b0);
+    expect_guest("G only, GPA bit 63 above sv39x4", run(gonly39, 64'h8000_0000_0000_0000, s_load), 56'h0, 1'b0);
+    expect_guest("G only, GPA at 2^50 above sv48x4", run(gonly48, 64'h0004_0000_0000_1000, s_load),
+                 56'h04_0000_0000_1000, 1'b0);
+    expect_guest("G only, unmapped GPA", run(gonly39, 64'h0000_0123_4561_0abc, s_load), 56'h0123_4561_0000, 1'b0);
+    void'(builder.map(vm48.g_space, 64'h0003_ff00_0000_0000, 44'h0_ab00_0000, LEVEL_1G, FLAGS_URWX_AD));
+    expect_ok("G only sv48x4, GPA below 2^50", run(gonly48, 64'h0003_ff00_1234_5000, u_store), 44'h0_ab01_2345,
+              LEVEL_1G);
+    void'(builder.map(vsonly, 64'h0000_0000_0040_0000, 44'h0_0555_5000, LEVEL_4K, FLAGS_URW_AD));
+    result = run(vsonly, 64'h0000_0000_0040_0fff, u_load);
+    expect_ok("VS only, guest page is the host page", result, 44'h0_0555_5000, LEVEL_4K);
+    expect_true("VS only, three reads", result.reads.size() == 3);
+    void'(builder.map(vsonly, 64'h0000_0000_0040_1000, 44'h0_0555_5001, LEVEL_4K, FLAGS_RW_AD));
+    expect_fault("VS only, VS permission fails as a page fault", run(vsonly, 64'h0000_0000_0040_1000, u_load),
+                 FAULT_PAGE);
+    begin
+      sst_ctx_t other = guest39.ctx();
+      other.vmid = 14'h1234;
+      expect_ok("VMID does not change a fresh walk", model.translate(64'h0000_0000_0040_0123, u_load, other, 1'b1),
+                44'h0_0aaa_a000, LEVEL_4K);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Merged requests
+  // ---------------------------------------------------------------------------
+  task automatic test_check_access();
+    sst_ref_result walked;
+    sst_ref_result other;
+
+    void'(builder.map(host39, 64'h0000_0030_0000_0000, 44'h30, LEVEL_4K, FLAG_V | FLAG_R | FLAG_W | FLAG_U |
+                      FLAG_A));
+    walked = run(host39, 64'h0000_0030_0000_0000, u_load);
+    other  = model.check_access(walked, u_store);
+    expect_true("store behind a load on a D-clear page needs a walk", other.fault == FAULT_NONE && other.ad_needed);
+    walked = run(host39, 64'h0000_0030_0000_0000, u_store);
+    other  = model.check_access(walked, u_load);
+    expect_true("load behind a store after D was set completes", other.fault == FAULT_NONE && !other.ad_needed);
+    other = model.check_access(walked, s_load);
+    expect_fault("supervisor load behind a user store, SUM clear", other, FAULT_PAGE);
+    other = model.check_access(walked, make_attr(ACCESS_LOAD, PRIV_S, 1'b1));
+    expect_ok("supervisor load with SUM behind a user store", other, 44'h30, LEVEL_4K);
+
+    void'(builder.map(host39, 64'h0000_0030_0000_1000, 44'h31, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U));
+    walked = run(host39, 64'h0000_0030_0000_1000, u_store);
+    expect_fault("store to a copy-on-write A-clear page", walked, FAULT_PAGE);
+    other = model.check_access(walked, u_load);
+    expect_true("load behind a denied store needs A", other.fault == FAULT_NONE && other.ad_needed);
+    walked = run(host39, 64'h0000_0030_0000_1000, s_load);
+    expect_fault("supervisor load to a U page", walked, FAULT_PAGE);
+    other = model.check_access(walked, u_load);
+    expect_true("user load behind a denied supervisor load", other.fault == FAULT_NONE && other.ad_needed);
+
+    void'(builder.map(guest39, 64'h0000_0000_0050_0000, 44'h0_0100_0050, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U |
+                      FLAG_A | FLAG_D));
+    walked = run(guest39, 64'h0000_0000_0050_0000, u_store);
+    expect_fault("VS store denied before the G stage is needed", walked, FAULT_PAGE);
+    other = model.check_access(walked, u_load);
+    expect_guest("load behind it meets the unmapped G page", other, 56'h0010_0005_0000, 1'b0);
+    void'(builder.map(vm39.g_space, 64'h0000_0010_0005_0000, 44'h0_0aaa_a050, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U |
+                      FLAG_A | FLAG_D));
+    walked = run(guest39, 64'h0000_0000_0050_0000, u_load);
+    other  = model.check_access(walked, make_attr(ACCESS_LOAD, PRIV_U, 1'b0, 1'b0, 1'b1));
+    expect_ok("load with G MXR behind a load", other, 44'h0_0aaa_a050, LEVEL_4K);
+    other = model.check_access(walked, u_fetch);
+    expect_fault("fetch behind a load, VS page not executable", other, FAULT_PAGE);
+    builder.set_flags(guest39, 64'h0000_0000_0050_0000, LEVEL_4K, FLAGS_URWX_AD);
+    walked = run(guest39, 64'h0000_0000_0050_0000, u_load);
+    other  = model.check_access(walked, u_fetch);
+    expect_guest("fetch behind a load, G page not executable", other, 56'h0010_0005_0000, 1'b0);
+    other = model.check_access(walked, u_store);
+    expect_guest("store behind a load, G page read-only", other, 56'h0010_0005_0000, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Builder and picker
+  // ---------------------------------------------------------------------------
+  // A second builder on its own memory checks that the tables and the model
+  // agree: a permitted request lands in the page the builder recorded.
+  task automatic test_random();
+    sst_ref_memory  random_mem = new();
+    sst_ref_memory  replay_mem = new();
+    sst_pt_builder  random_builder;
+    sst_pt_builder  replay_builder;
+    sst_ref_model   random_model;
+    sst_ref_picker  picker;
+    sst_ref_request request;
+    sst_ref_result  result;
+    sst_pt_space    space;
+    sst_pt_mapping  record;
+    sst_pt_mapping  g_record;
+    sst_word_t      gpa;
+    sst_ppn_t       expected;
+    int             permitted = 0;
+    int             guest_faults = 0;
+    int             page_faults = 0;
+    int             level_seen[4];
+
+    foreach (level_seen[i]) level_seen[i] = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      sst_ref_memory target  = (pass == 0) ? random_mem : replay_mem;
+      sst_pt_builder current = new(target, TABLE_BASE, TABLE_BYTES, 64'd12345);
+      sst_pt_vm      vm_a    = current.new_vm(MODE_SV39, 14'd21);
+      sst_pt_vm      vm_b    = current.new_vm(MODE_SV48, 14'd22);
+      sst_pt_vm      vm_c    = current.new_vm(MODE_BARE, 14'd23);
+      sst_pt_space   list[$];
+      list.push_back(current.new_host_space(MODE_SV39, 16'd1));
+      list.push_back(current.new_host_space(MODE_SV48, 16'd2));
+      list.push_back(current.new_guest_space(vm_a, MODE_SV39, 16'd3));
+      list.push_back(current.new_guest_space(vm_a, MODE_SV48, 16'd4));
+      list.push_back(current.new_guest_space(vm_b, MODE_SV48, 16'd5));
+      list.push_back(current.new_guest_space(vm_b, MODE_SV39, 16'd6));
+      list.push_back(current.new_guest_space(vm_a, MODE_BARE, 16'd0));
+      list.push_back(current.new_guest_space(vm_b, MODE_BARE, 16'd0));
+      list.push_back(current.new_guest_space(vm_c, MODE_SV48, 16'd7));
+      foreach (list[i]) begin
+        for (int n = 0; n < 24; n++) begin
+          sst_level_e level = sst_level_e'(current.rng.below(64'(current.top_level(list[i])) + 1));
+          bit [7:0]   flags = FLAG_V | FLAG_R | FLAG_A;
+          if (current.rng.chance(60)) flags |= FLAG_W;
+          if (current.rng.chance(40)) flags |= FLAG_X;
+          if (current.rng.chance(50)) flags |= FLAG_U;
+          if (current.rng.chance(70)) flags |= FLAG_D;
+          if (current.rng.chance(10)) flags &= ~FLAG_A;
+          if (list[i].kind == SPACE_GUEST && list[i].mode == MODE_BARE) flags |= FLAG_U;
+          void'(current.map_random(list[i], level, flags));
+        end
+      end
+      if (pass == 0) random_builder = current;
+      else replay_builder = current;
+    end
+    expect_true("builder is deterministic for a seed", random_mem.words == replay_mem.words,
+                $sformatf("%0d and %0d words", random_mem.words_used(), replay_mem.words_used()));
+
+    random_model = new(random_mem);
+    picker       = new(random_builder, 64'd777);
+    for (int n = 0; n < RANDOM_RUNS; n++) begin
+      request = picker.pick(n % 3 == 0);
+      result  = random_model.translate(request.va, request.attr, request.ctx, n % 5 != 0);
+      space   = random_builder.leaf_space(request.space);
+      case (result.fault)
+        FAULT_NONE:       permitted++;
+        FAULT_PAGE:       page_faults++;
+        FAULT_GUEST_PAGE: guest_faults++;
+        FAULT_ACCESS:     ;
+        default:          ;
+      endcase
+      if (result.fault != FAULT_NONE) continue;
+      level_seen[result.level]++;
+      if (n % 7 == 0) random_model.commit(result);
+
+      if (n % 11 == 0) begin
+        sst_ref_request twin = picker.pick_same_page(request, 1'b0);
+        expect_true("same-page pick keeps page and context",
+                    twin.va[63:12] == request.va[63:12] && twin.ctx == request.ctx);
+      end
+
+      record = random_builder.find_mapping(request.space, request.va);
+      expect_true("permitted request lands in a recorded page", record != null, result.sprint());
+      if (record == null) continue;
+      if (space.kind != SPACE_GUEST || space.vm.g_space.mode == MODE_BARE) begin
+        expected = record.ppn + sst_ppn_t'((request.va - record.va) >> 12);
+        expect_true("single-stage PPN matches the record", result.ppn == expected,
+                    $sformatf("%s, record ppn %h", result.sprint(), record.ppn));
+        continue;
+      end
+      gpa      = (sst_word_t'(record.ppn) << 12) + (request.va - record.va);
+      g_record = random_builder.find_mapping(space.vm.g_space, gpa);
+      expect_true("nested GPA lands in a recorded G page", g_record != null, result.sprint());
+      if (g_record == null) continue;
+      expected = g_record.ppn + sst_ppn_t'((gpa - g_record.va) >> 12);
+      expect_true("nested PPN matches both records", result.ppn == expected,
+                  $sformatf("%s, expected %h", result.sprint(), expected));
+      expect_true("combined level is the smaller leaf",
+                  result.level == sst_min_level(record.level, g_record.level));
+    end
+    $display("random: %0d permitted, %0d page faults, %0d guest-page faults, levels %0d/%0d/%0d/%0d", permitted,
+             page_faults, guest_faults, level_seen[0], level_seen[1], level_seen[2], level_seen[3]);
+    expect_true("random mix permits most requests", permitted > RANDOM_RUNS / 3);
+    expect_true("random mix raises both fault kinds", page_faults > 0 && guest_faults > 0);
+    foreach (level_seen[i]) expect_true($sformatf("random mix reaches level %0d", i), level_seen[i] > 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    mem     = new();
+    builder = new(mem, TABLE_BASE, TABLE_BYTES, 64'd1);
+    model   = new(mem);
+
+    s_load  = make_attr(ACCESS_LOAD, PRIV_S);
+    s_store = make_attr(ACCESS_STORE, PRIV_S);
+    s_fetch = make_attr(ACCESS_FETCH, PRIV_S);
+    u_load  = make_attr(ACCESS_LOAD, PRIV_U);
+    u_store = make_attr(ACCESS_STORE, PRIV_U);
+    u_fetch = make_attr(ACCESS_FETCH, PRIV_U);
+
+    host39       = builder.new_host_space(MODE_SV39, 16'd1);
+    host48       = builder.new_host_space(MODE_SV48, 16'd2);
+    vm39         = builder.new_vm(MODE_SV39, 14'd5);
+    vm48         = builder.new_vm(MODE_SV48, 14'd6);
+    vm_bare      = builder.new_vm(MODE_BARE, 14'd9);
+    guest39      = builder.new_guest_space(vm39, MODE_SV39, 16'd7);
+    guest48      = builder.new_guest_space(vm48, MODE_SV48, 16'd8);
+    guest48_on39 = builder.new_guest_space(vm39, MODE_SV48, 16'd10);
+    gonly39      = builder.new_guest_space(vm39, MODE_BARE, 16'd0);
+    gonly48      = builder.new_guest_space(vm48, MODE_BARE, 16'd0);
+    vsonly       = builder.new_guest_space(vm_bare, MODE_SV39, 16'd3);
+
+    test_single_stage();
+    test_two_stage();
+    test_check_access();
+    test_random();
+
+    $display("%0d checks, %0d failures", checks, errors);
+    if (errors != 0) $fatal(1, "RESULT: FAIL ref");
+    $display("RESULT: PASS ref");
+    $finish;
+  end
+
+endmodule
