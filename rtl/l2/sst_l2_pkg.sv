@@ -1,0 +1,85 @@
+// =============================================================================
+// sst_l2_pkg.sv : L2 slice entry type and helpers
+// =============================================================================
+
+package sst_l2_pkg;
+
+  import sst_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Array geometry
+  // ---------------------------------------------------------------------------
+  // bank numbering follows sst_level_e
+  localparam int unsigned N_BANKS = 4;
+  localparam int unsigned BANK_ID_W = 2;
+  localparam int unsigned WAY_ID_W = 3;
+  localparam int unsigned BACKOFF_CYCLES = 16;
+  localparam int unsigned BACKOFF_W = 5;
+
+  // ---------------------------------------------------------------------------
+  // Entry payload held in the RAMs
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+    sst_leaf_t         leaf;
+  } sst_l2_entry_t;
+
+  // context key, everything in sst_ctx_t except the ASID
+  typedef struct packed {
+    logic              virt;
+    logic [VMID_W-1:0] vmid;
+    sst_mode_e         g_mode;
+    logic [PPN_W-1:0]  g_root;
+    sst_mode_e         s1_mode;
+    logic [PPN_W-1:0]  s1_root;
+  } sst_l2_ctx_key_t;
+
+  // location of a store hit on a D-clear entry, reused by the fill
+  typedef struct packed {
+    logic                 valid;
+    logic [BANK_ID_W-1:0] bank;
+    logic [WAY_ID_W-1:0]  way;
+  } sst_l2_way_ref_t;
+
+  typedef enum logic [1:0] {
+    MSHR_FREE    = 2'd0,
+    MSHR_PENDING = 2'd1,
+    MSHR_WALKING = 2'd2,
+    MSHR_BACKOFF = 2'd3
+  } sst_l2_mshr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // The ASID is left out on purpose, because it is compared per entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sst_l2_ctx_key_t sst_l2_key_of(sst_ctx_t ctx);
+    sst_l2_ctx_key_t key;
+    key.virt    = ctx.virt;
+    key.vmid    = ctx.vmid;
+    key.g_mode  = ctx.g_mode;
+    key.g_root  = ctx.g_root;
+    key.s1_mode = ctx.s1_mode;
+    key.s1_root = ctx.s1_root;
+    return key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VPN bits inside a page of the given size
+  function automatic logic [VPN_W-1:0] sst_l2_offset_mask(sst_level_e level);
+    if (level == LEVEL_4K) return '0;
+    else if (level == LEVEL_2M) return VPN_W'({LEVEL_BITS{1'b1}});
+    else if (level == LEVEL_1G) return VPN_W'({2 * LEVEL_BITS{1'b1}});
+    else return VPN_W'({3 * LEVEL_BITS{1'b1}});
+  endfunction
+
+  // page of the 4 KiB VPN inside a leaf of the given size
+  function automatic logic [PPN_W-1:0] sst_l2_page_of(logic [PPN_W-1:0] page, logic [VPN_W-1:0] vpn,
+                                                      sst_level_e level);
+    logic [PPN_W-1:0] mask;
+    mask = PPN_W'(sst_l2_offset_mask(level));
+    return (page & ~mask) | (PPN_W'(vpn) & mask);
+  endfunction
+
+endpackage

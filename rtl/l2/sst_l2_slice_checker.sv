@@ -1,0 +1,243 @@
+// =============================================================================
+// sst_l2_slice_checker.sv : assertions bound into the L2 slice
+// =============================================================================
+
+// Inputs are read only by assertions, which lint does not count as a use. The
+// reset is both a flop reset and an assertion disable here.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module sst_l2_slice_checker
+  import sst_pkg::*;
+  import sst_l2_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // slice ports
+    input logic             xbar_slice_req_valid,
+    input sst_l2_req_t      xbar_slice_req,
+    input logic             slice_xbar_lookup_valid,
+    input sst_lookup_lane_t slice_xbar_lookup,
+    input logic             slice_xbar_cpl_valid,
+    input sst_cpl_lane_t    slice_xbar_cpl,
+    input logic             slice_pool_walk_valid,
+    input sst_walk_req_t    slice_pool_walk,
+    input logic             pool_slice_walk_ready,
+    input logic             pool_slice_rsp_valid,
+    input sst_walk_rsp_t    pool_slice_rsp,
+
+    // pipeline
+    input logic        read_valid_q,
+    input sst_l2_req_t read_req_q,
+    input logic        compare_valid_q,
+    input sst_l2_req_t compare_req_q,
+    input logic        mshr_join,
+    input logic        mshr_alloc,
+
+    // context table
+    input logic            [VM_TABLE_SIZE-1:0] ctx_valid,
+    input sst_l2_ctx_key_t                     ctx_key         [VM_TABLE_SIZE],
+    input logic                                ctx_alloc,
+    input logic                                ctx_victim_valid,
+
+    // MSHRs
+    input logic               [   N_MSHR-1:0] mshr_busy,
+    input logic               [   N_MSHR-1:0] mshr_match,
+    input logic               [MSHR_ID_W-1:0] mshr_match_id,
+    input logic               [   DEST_W-1:0] mshr_waiters     [N_MSHR],
+    input sst_l2_mshr_state_e                 mshr_state       [N_MSHR],
+    input logic                               mshr_result_valid,
+    input sst_walk_rsp_t                      mshr_result,
+    input logic                               fill_valid
+);
+
+  function automatic logic [DEST_W-1:0] waiter_bit(logic [L1_ID_W-1:0] l1,
+                                                   logic [MISS_ID_W-1:0] entry);
+    return DEST_W'(1'b1) << {l1, entry};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One response per request
+  // ---------------------------------------------------------------------------
+  // Every accepted request is held in exactly one place until it is
+  // answered: a pipeline stage, an MSHR, or the completion register.
+  logic [DEST_W-1:0] outstanding_q;
+  logic [DEST_W-1:0] request_bit;
+  logic [DEST_W-1:0] lookup_bit;
+  logic [DEST_W-1:0] held;
+
+  assign request_bit = xbar_slice_req_valid ? waiter_bit(
+      xbar_slice_req.l1, xbar_slice_req.entry
+  ) : '0;
+  assign lookup_bit = slice_xbar_lookup_valid ? waiter_bit(
+      slice_xbar_lookup.l1, slice_xbar_lookup.entry
+  ) : '0;
+
+  always_comb begin
+    held = '0;
+    if (read_valid_q) held = held | waiter_bit(read_req_q.l1, read_req_q.entry);
+    if (compare_valid_q) held = held | waiter_bit(compare_req_q.l1, compare_req_q.entry);
+    if (slice_xbar_lookup_valid) held = held | lookup_bit;
+    if (slice_xbar_cpl_valid) held = held | slice_xbar_cpl.dest;
+    for (int unsigned id = 0; id < N_MSHR; id++) held = held | mshr_waiters[id];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= (outstanding_q | request_bit) & ~lookup_bit
+          & ~(slice_xbar_cpl_valid ? slice_xbar_cpl.dest : '0);
+    end
+  end
+
+  a_request_not_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (request_bit & outstanding_q) == '0)
+  else $error("request from a waiter that is still outstanding");
+
+  a_lookup_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_bit & ~outstanding_q) == '0)
+  else $error("lookup lane answers a waiter with no request");
+
+  a_completion_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_xbar_cpl_valid |-> (slice_xbar_cpl.dest & ~outstanding_q) == '0)
+  else $error("completion lane answers a waiter with no request");
+
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) held == outstanding_q)
+  else $error("a request is held twice or was lost");
+
+  a_completion_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_xbar_cpl_valid |-> slice_xbar_cpl.dest != '0)
+  else $error("completion without a waiter");
+
+  a_lookup_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_xbar_lookup_valid |-> $past(
+      xbar_slice_req_valid, 3
+  ) && slice_xbar_lookup.l1 == $past(
+      xbar_slice_req.l1, 3
+  ) && slice_xbar_lookup.entry == $past(
+      xbar_slice_req.entry, 3
+  ))
+  else $error("lookup lane answer not three cycles after its request");
+
+  a_retry_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_xbar_lookup_valid && slice_xbar_lookup.rsp.retry |-> $past(
+      &mshr_busy
+  ))
+  else $error("retry with an MSHR free");
+
+  // ---------------------------------------------------------------------------
+  // MSHRs
+  // ---------------------------------------------------------------------------
+  a_waiter_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_join |-> (mshr_waiters[mshr_match_id] & waiter_bit(
+      compare_req_q.l1, compare_req_q.entry
+  )) == '0)
+  else $error("waiter added twice to an MSHR");
+
+  a_match_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_match))
+  else $error("two MSHRs hold one page");
+
+  a_mshr_count :
+  assert property (@(posedge clk) disable iff (!rst_n) unsigned'($countones(mshr_busy)) <= N_MSHR)
+  else $error("more than N_MSHR MSHRs busy");
+
+  a_alloc_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> !(&mshr_busy))
+  else $error("MSHR allocated with none free");
+
+  a_result_for_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_result_valid |-> mshr_state[mshr_result.mshr] == MSHR_WALKING)
+  else $error("walk result for an MSHR that is not walking");
+
+  a_fill_no_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> mshr_result.result.fault == FAULT_NONE)
+  else $error("fill of a faulting walk");
+
+  // ---------------------------------------------------------------------------
+  // Walk request handshake
+  // ---------------------------------------------------------------------------
+  a_walk_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_pool_walk_valid && !pool_slice_walk_ready |=> slice_pool_walk_valid)
+  else $error("walk request dropped before ready");
+
+  a_walk_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_pool_walk_valid && !pool_slice_walk_ready |=> $stable(
+      slice_pool_walk
+  ))
+  else $error("walk request changed before ready");
+
+  a_walk_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_pool_walk_valid |-> mshr_state[slice_pool_walk.mshr] == MSHR_WALKING)
+  else $error("walk request for an MSHR that is not walking");
+
+  // ---------------------------------------------------------------------------
+  // Context table
+  // ---------------------------------------------------------------------------
+  logic ctx_duplicate;
+
+  always_comb begin
+    ctx_duplicate = 1'b0;
+    for (int unsigned first = 0; first < VM_TABLE_SIZE; first++) begin
+      for (int unsigned second = first + 1; second < VM_TABLE_SIZE; second++) begin
+        if (ctx_valid[first] && ctx_valid[second] && ctx_key[first] == ctx_key[second])
+          ctx_duplicate = 1'b1;
+      end
+    end
+  end
+
+  a_ctx_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctx_duplicate)
+  else $error("context table holds one key twice");
+
+  a_ctx_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_alloc |-> ctx_victim_valid)
+  else $error("context table has no unpinned victim");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind sst_l2_slice sst_l2_slice_checker u_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .xbar_slice_req_valid   (xbar_slice_req_valid),
+    .xbar_slice_req         (xbar_slice_req),
+    .slice_xbar_lookup_valid(slice_xbar_lookup_valid),
+    .slice_xbar_lookup      (slice_xbar_lookup),
+    .slice_xbar_cpl_valid   (slice_xbar_cpl_valid),
+    .slice_xbar_cpl         (slice_xbar_cpl),
+    .slice_pool_walk_valid  (slice_pool_walk_valid),
+    .slice_pool_walk        (slice_pool_walk),
+    .pool_slice_walk_ready  (pool_slice_walk_ready),
+    .pool_slice_rsp_valid   (pool_slice_rsp_valid),
+    .pool_slice_rsp         (pool_slice_rsp),
+    .read_valid_q           (read_valid_q),
+    .read_req_q             (read_req_q),
+    .compare_valid_q        (compare_valid_q),
+    .compare_req_q          (compare_req_q),
+    .mshr_join              (mshr_join),
+    .mshr_alloc             (mshr_alloc),
+    .ctx_valid              (u_ctx_table.valid_q),
+    .ctx_key                (u_ctx_table.key_q),
+    .ctx_alloc              (ctx_alloc),
+    .ctx_victim_valid       (u_ctx_table.victim_grant_valid),
+    .mshr_busy              (u_mshr.busy),
+    .mshr_match             (u_mshr.match),
+    .mshr_match_id          (u_mshr.lookup_match_id),
+    .mshr_waiters           (u_mshr.waiters_q),
+    .mshr_state             (u_mshr.state_q),
+    .mshr_result_valid      (u_mshr.result_valid_q),
+    .mshr_result            (u_mshr.result_q),
+    .fill_valid             (fill_write)
+);
