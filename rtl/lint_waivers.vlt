@@ -2,3 +2,14 @@
 // =============================================================================
 // lint_waivers.vlt : Verilator lint waivers, each with its reason
 // =============================================================================
+
+// Package helpers take whole structs and read only the fields they need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sst_pkg.sv" -match "Bits of function variable*"
+
+// The synchronizer output is the asynchronous reset of every other flop, and
+// its own chain is clocked; this is the intended structure.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/sst_reset_sync.sv"
+
+// Fence and APB inputs wait for the shootdown ring and the register block.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sst_top.sv" -match "*core_fence_req*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sst_top.sv" -match "*s_apb_p*"

@@ -9,4 +9,6 @@ rtl/l2/sst_l2_array.sv
 rtl/l2/sst_l2_ctx_table.sv
 rtl/l2/sst_l2_mshr.sv
 rtl/l2/sst_l2_slice.sv
+rtl/xbar/sst_xbar.sv
+rtl/axi/sst_axi_port.sv
 rtl/top/sst_top.sv

@@ -1,1 +1,3 @@
 rtl/l2/sst_l2_slice_checker.sv
+rtl/xbar/sst_xbar_checker.sv
+rtl/axi/sst_axi_port_checker.sv

@@ -5,87 +5,87 @@
 module sst_axi_port
   import sst_pkg::*;
 #(
-  /* verilator lint_off UNUSEDPARAM */
-  // walker range, checked by the bound checker only
-  parameter int unsigned N_WALKERS = 8
-  /* verilator lint_on UNUSEDPARAM */
+    /* verilator lint_off UNUSEDPARAM */
+    // walker range, checked by the bound checker only
+    parameter int unsigned N_WALKERS = 8
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // walker pool
-  input  logic                      pool_axi_req_valid,
-  input  sst_mem_req_t              pool_axi_req,
-  output logic                      axi_pool_req_ready,
-  output logic                      axi_pool_rd_valid,
-  output sst_mem_rd_rsp_t           axi_pool_rd,
-  output logic                      axi_pool_wr_valid,
-  output sst_mem_wr_rsp_t           axi_pool_wr,
+    // walker pool
+    input  logic            pool_axi_req_valid,
+    input  sst_mem_req_t    pool_axi_req,
+    output logic            axi_pool_req_ready,
+    output logic            axi_pool_rd_valid,
+    output sst_mem_rd_rsp_t axi_pool_rd,
+    output logic            axi_pool_wr_valid,
+    output sst_mem_wr_rsp_t axi_pool_wr,
 
-  // write address
-  output logic [AXI_ID_W-1:0]       m_axi_awid,
-  output logic [AXI_ADDR_W-1:0]     m_axi_awaddr,
-  output logic [7:0]                m_axi_awlen,
-  output logic [2:0]                m_axi_awsize,
-  output logic [1:0]                m_axi_awburst,
-  output logic                      m_axi_awlock,
-  output logic [3:0]                m_axi_awcache,
-  output logic [2:0]                m_axi_awprot,
-  output logic [3:0]                m_axi_awqos,
-  output logic                      m_axi_awvalid,
-  input  logic                      m_axi_awready,
+    // write address
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
 
-  // write data
-  output logic [AXI_DATA_W-1:0]     m_axi_wdata,
-  output logic [AXI_DATA_W/8-1:0]   m_axi_wstrb,
-  output logic                      m_axi_wlast,
-  output logic                      m_axi_wvalid,
-  input  logic                      m_axi_wready,
+    // write data
+    output logic [  AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output logic                    m_axi_wlast,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
 
-  // write response
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only exclusive IDs carry writes, so BID[3] is known
-  input  logic [AXI_ID_W-1:0]       m_axi_bid,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [1:0]                m_axi_bresp,
-  input  logic                      m_axi_bvalid,
-  output logic                      m_axi_bready,
+    // write response
+    /* verilator lint_off UNUSEDSIGNAL */
+    // BID[3] is always set, because only exclusive IDs write
+    input  logic [AXI_ID_W-1:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [         1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
 
-  // read address
-  output logic [AXI_ID_W-1:0]       m_axi_arid,
-  output logic [AXI_ADDR_W-1:0]     m_axi_araddr,
-  output logic [7:0]                m_axi_arlen,
-  output logic [2:0]                m_axi_arsize,
-  output logic [1:0]                m_axi_arburst,
-  output logic                      m_axi_arlock,
-  output logic [3:0]                m_axi_arcache,
-  output logic [2:0]                m_axi_arprot,
-  output logic [3:0]                m_axi_arqos,
-  output logic                      m_axi_arvalid,
-  input  logic                      m_axi_arready,
+    // read address
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
 
-  // read data
-  input  logic [AXI_ID_W-1:0]       m_axi_rid,
-  input  logic [AXI_DATA_W-1:0]     m_axi_rdata,
-  input  logic [1:0]                m_axi_rresp,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // every read is one beat, so RLAST is only checked
-  input  logic                      m_axi_rlast,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                      m_axi_rvalid,
-  output logic                      m_axi_rready
+    // read data
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // RLAST is only checked, because every read is one beat
+    input  logic                  m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready
 );
 
   // ---------------------------------------------------------------------------
   // Fixed attributes
   // ---------------------------------------------------------------------------
-  localparam logic [7:0] AXI_LEN_SINGLE   = 8'd0;
+  localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
   localparam logic [2:0] AXI_SIZE_8_BYTES = 3'd3;
-  localparam logic [1:0] AXI_BURST_INCR   = 2'b01;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_BUF_MOD = 4'b0011;
-  localparam logic [2:0] AXI_PROT_PRIV    = 3'b001;
-  localparam logic [3:0] AXI_QOS_NONE     = 4'd0;
-  localparam int unsigned BUFFER_DEPTH    = 2;
+  localparam logic [2:0] AXI_PROT_PRIV = 3'b001;
+  localparam logic [3:0] AXI_QOS_NONE = 4'd0;
+  localparam int unsigned BUFFER_DEPTH = 2;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -101,46 +101,46 @@ module sst_axi_port
   // ---------------------------------------------------------------------------
   // Port enable
   // ---------------------------------------------------------------------------
-  // Held low through the cycle reset is released, so no transfer is taken
-  // or offered before every unit has left reset.
+  // Held low in reset and in the cycle after it, to avoid a transfer
+  // before the walker pool and the interconnect have left reset.
   logic active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active_q <= 1'b0;
-    else        active_q <= 1'b1;
+    else active_q <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------
   // Request decode
   // ---------------------------------------------------------------------------
-  logic        is_write;
-  logic        ar_push_ready;
-  logic        aw_push_ready;
-  logic        w_push_ready;
-  logic        ar_push;
-  logic        write_push;
-  sst_axi_ar_t ar_push_data;
-  sst_axi_aw_t aw_push_data;
-  sst_axi_ar_t ar_out;
-  sst_axi_aw_t aw_out;
+  logic                                 is_write;
+  logic                                 ar_push_ready;
+  logic                                 aw_push_ready;
+  logic                                 w_push_ready;
+  logic                                 ar_push;
+  logic                                 write_push;
+  sst_axi_ar_t                          ar_push_data;
+  sst_axi_aw_t                          aw_push_data;
+  sst_axi_ar_t                          ar_out;
+  sst_axi_aw_t                          aw_out;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy is not needed, push_ready already tells room
-  logic [$clog2(BUFFER_DEPTH):0] ar_count;
-  logic [$clog2(BUFFER_DEPTH):0] aw_count;
-  logic [$clog2(BUFFER_DEPTH):0] w_count;
+  // counts unused, because push_ready already shows room
+  logic        [$clog2(BUFFER_DEPTH):0] ar_count;
+  logic        [$clog2(BUFFER_DEPTH):0] aw_count;
+  logic        [$clog2(BUFFER_DEPTH):0] w_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign is_write = (pool_axi_req.op == MEM_WRITE_EXCL);
 
   assign axi_pool_req_ready = active_q && (is_write ? (aw_push_ready && w_push_ready) : ar_push_ready);
-  assign ar_push            = pool_axi_req_valid && active_q && !is_write && ar_push_ready;
-  assign write_push         = pool_axi_req_valid && active_q && is_write && aw_push_ready && w_push_ready;
+  assign ar_push = pool_axi_req_valid && axi_pool_req_ready && !is_write;
+  assign write_push = pool_axi_req_valid && axi_pool_req_ready && is_write;
 
-  assign ar_push_data.id   = {pool_axi_req.op == MEM_READ_EXCL, pool_axi_req.walker};
+  assign ar_push_data.id = {pool_axi_req.op == MEM_READ_EXCL, pool_axi_req.walker};
   assign ar_push_data.addr = pool_axi_req.addr;
   assign ar_push_data.lock = (pool_axi_req.op == MEM_READ_EXCL);
-  assign aw_push_data.id   = {1'b1, pool_axi_req.walker};
+  assign aw_push_data.id = {1'b1, pool_axi_req.walker};
   assign aw_push_data.addr = pool_axi_req.addr;
 
   // ---------------------------------------------------------------------------
@@ -149,48 +149,48 @@ module sst_axi_port
   // Two entries per channel keep one request per cycle flowing while the
   // slave holds ready low for a cycle. AW and W drain independently.
   sst_fifo #(
-    .DEPTH (BUFFER_DEPTH),
-    .WIDTH ($bits(sst_axi_ar_t))
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH($bits(sst_axi_ar_t))
   ) u_ar_buffer (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (ar_push),
-    .push_ready (ar_push_ready),
-    .push_data  (ar_push_data),
-    .pop_valid  (m_axi_arvalid),
-    .pop_ready  (m_axi_arready),
-    .pop_data   (ar_out),
-    .count      (ar_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ar_push),
+      .push_ready(ar_push_ready),
+      .push_data (ar_push_data),
+      .pop_valid (m_axi_arvalid),
+      .pop_ready (m_axi_arready),
+      .pop_data  (ar_out),
+      .count     (ar_count)
   );
 
   sst_fifo #(
-    .DEPTH (BUFFER_DEPTH),
-    .WIDTH ($bits(sst_axi_aw_t))
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH($bits(sst_axi_aw_t))
   ) u_aw_buffer (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (write_push),
-    .push_ready (aw_push_ready),
-    .push_data  (aw_push_data),
-    .pop_valid  (m_axi_awvalid),
-    .pop_ready  (m_axi_awready),
-    .pop_data   (aw_out),
-    .count      (aw_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_push),
+      .push_ready(aw_push_ready),
+      .push_data (aw_push_data),
+      .pop_valid (m_axi_awvalid),
+      .pop_ready (m_axi_awready),
+      .pop_data  (aw_out),
+      .count     (aw_count)
   );
 
   sst_fifo #(
-    .DEPTH (BUFFER_DEPTH),
-    .WIDTH (AXI_DATA_W)
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(AXI_DATA_W)
   ) u_w_buffer (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (write_push),
-    .push_ready (w_push_ready),
-    .push_data  (pool_axi_req.wdata),
-    .pop_valid  (m_axi_wvalid),
-    .pop_ready  (m_axi_wready),
-    .pop_data   (m_axi_wdata),
-    .count      (w_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_push),
+      .push_ready(w_push_ready),
+      .push_data (pool_axi_req.wdata),
+      .pop_valid (m_axi_wvalid),
+      .pop_ready (m_axi_wready),
+      .pop_data  (m_axi_wdata),
+      .count     (w_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -229,8 +229,8 @@ module sst_axi_port
   // and the walker must see that as an error.
   logic rd_excl;
 
-  assign m_axi_rready = active_q;
-  assign rd_excl      = m_axi_rid[AXI_ID_W-1];
+  assign m_axi_rready       = active_q;
+  assign rd_excl            = m_axi_rid[AXI_ID_W-1];
 
   assign axi_pool_rd_valid  = m_axi_rvalid && m_axi_rready;
   assign axi_pool_rd.walker = m_axi_rid[WALKER_ID_W-1:0];
@@ -241,7 +241,7 @@ module sst_axi_port
   // ---------------------------------------------------------------------------
   // Write responses
   // ---------------------------------------------------------------------------
-  assign m_axi_bready = active_q;
+  assign m_axi_bready       = active_q;
 
   assign axi_pool_wr_valid  = m_axi_bvalid && m_axi_bready;
   assign axi_pool_wr.walker = m_axi_bid[WALKER_ID_W-1:0];

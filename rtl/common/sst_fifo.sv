@@ -5,7 +5,7 @@
 module sst_fifo #(
   parameter int unsigned DEPTH = 4,
   parameter int unsigned WIDTH = 8,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  localparam int unsigned PTR_W = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
   input  logic             clk,
   input  logic             rst_n,

@@ -22,8 +22,8 @@ module sst_rr_arbiter #(
   assign masked_request = request & mask_q;
 
   // lowest set bit of each candidate vector
-  assign masked_grant = masked_request & ~(masked_request - N'(1));
-  assign plain_grant  = request & ~(request - N'(1));
+  assign masked_grant = masked_request & ~(masked_request - 1'b1);
+  assign plain_grant  = request & ~(request - 1'b1);
 
   assign grant       = (|masked_request) ? masked_grant : plain_grant;
   assign grant_valid = |request;
@@ -33,7 +33,7 @@ module sst_rr_arbiter #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= ~((grant << 1) - N'(1));
+      mask_q <= ~(grant | (grant - 1'b1));
     end
   end
 

@@ -11,9 +11,9 @@ package sst_pkg;
   localparam int unsigned MAX_SLICES     = 4;
   localparam int unsigned MAX_WALKERS    = 8;
   localparam int unsigned MAX_L1         = 2 * MAX_CORES;
-  localparam int unsigned L1_ID_W        = 5;
-  localparam int unsigned SLICE_ID_W     = 2;
-  localparam int unsigned WALKER_ID_W    = 3;
+  localparam int unsigned L1_ID_W        = $clog2(MAX_L1);
+  localparam int unsigned SLICE_ID_W     = $clog2(MAX_SLICES);
+  localparam int unsigned WALKER_ID_W    = $clog2(MAX_WALKERS);
 
   // ---------------------------------------------------------------------------
   // Address widths
@@ -135,8 +135,6 @@ package sst_pkg;
 
   localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Translation context and access attributes

@@ -5,31 +5,31 @@
 module sst_xbar
   import sst_pkg::*;
 #(
-  parameter  int unsigned N_CORES  = 16,
-  parameter  int unsigned N_SLICES = 4,
-  localparam int unsigned N_L1     = 2 * N_CORES
+    parameter  int unsigned N_CORES  = 16,
+    parameter  int unsigned N_SLICES = 4,
+    localparam int unsigned N_L1     = 2 * N_CORES
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // requests from the L1 miss queues
-  input  logic             [N_L1-1:0][N_SLICES-1:0] l1_xbar_req_valid,
-  input  sst_l2_req_t      [N_L1-1:0][N_SLICES-1:0] l1_xbar_req,
-  output logic             [N_L1-1:0][N_SLICES-1:0] xbar_l1_req_ready,
+    // requests from the L1 miss queues
+    input  logic        [N_L1-1:0][N_SLICES-1:0] l1_xbar_req_valid,
+    input  sst_l2_req_t [N_L1-1:0][N_SLICES-1:0] l1_xbar_req,
+    output logic        [N_L1-1:0][N_SLICES-1:0] xbar_l1_req_ready,
 
-  // granted request to each slice
-  output logic             [N_SLICES-1:0]           xbar_slice_req_valid,
-  output sst_l2_req_t      [N_SLICES-1:0]           xbar_slice_req,
+    // granted request to each slice
+    output logic        [N_SLICES-1:0] xbar_slice_req_valid,
+    output sst_l2_req_t [N_SLICES-1:0] xbar_slice_req,
 
-  // slice response lanes
-  input  logic             [N_SLICES-1:0]           slice_xbar_lookup_valid,
-  input  sst_lookup_lane_t [N_SLICES-1:0]           slice_xbar_lookup,
-  input  logic             [N_SLICES-1:0]           slice_xbar_cpl_valid,
-  input  sst_cpl_lane_t    [N_SLICES-1:0]           slice_xbar_cpl,
+    // slice response lanes
+    input logic             [N_SLICES-1:0] slice_xbar_lookup_valid,
+    input sst_lookup_lane_t [N_SLICES-1:0] slice_xbar_lookup,
+    input logic             [N_SLICES-1:0] slice_xbar_cpl_valid,
+    input sst_cpl_lane_t    [N_SLICES-1:0] slice_xbar_cpl,
 
-  // L1 landing registers
-  output logic             [N_L1-1:0][L1_MISS-1:0]  xbar_l1_land_valid,
-  output sst_l2_rsp_t      [N_L1-1:0][L1_MISS-1:0]  xbar_l1_land
+    // L1 landing registers
+    output logic        [N_L1-1:0][L1_MISS-1:0] xbar_l1_land_valid,
+    output sst_l2_rsp_t [N_L1-1:0][L1_MISS-1:0] xbar_l1_land
 );
 
   localparam int unsigned N_SOURCES = 2 * N_SLICES;
@@ -38,33 +38,33 @@ module sst_xbar
   // Request lanes
   // ---------------------------------------------------------------------------
   for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_request_lane
-    logic [N_L1-1:0] request;
-    logic [N_L1-1:0] grant;
-    logic            grant_valid;
-    sst_l2_req_t     winner;
+    logic        [N_L1-1:0] request;
+    logic        [N_L1-1:0] grant;
+    logic                   grant_valid;
+    sst_l2_req_t            winner;
 
     for (genvar l1 = 0; l1 < N_L1; l1++) begin : g_request
       assign request[l1]                  = l1_xbar_req_valid[l1][slice];
       assign xbar_l1_req_ready[l1][slice] = grant[l1];
     end
 
-    // The slice registers every request it is shown, so the arbiter moves on
-    // whenever anything was granted.
+    // The arbiter advances on every grant, because a slice registers every
+    // request it is shown.
     sst_rr_arbiter #(
-      .N (N_L1)
+        .N(N_L1)
     ) u_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (request),
-      .advance     (1'b1),
-      .grant       (grant),
-      .grant_valid (grant_valid)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (request),
+        .advance    (1'b1),
+        .grant      (grant),
+        .grant_valid(grant_valid)
     );
 
     // one-hot select
     always_comb begin
       winner = '0;
-      for (int l1 = 0; l1 < N_L1; l1++) begin
+      for (int unsigned l1 = 0; l1 < N_L1; l1++) begin
         if (grant[l1]) winner = winner | l1_xbar_req[l1][slice];
       end
     end
@@ -84,13 +84,14 @@ module sst_xbar
   for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_source
     always_comb begin
       source_dest[slice] = '0;
-      source_dest[slice][{slice_xbar_lookup[slice].l1, slice_xbar_lookup[slice].entry}] =
-          slice_xbar_lookup_valid[slice];
+      source_dest[slice][{
+        slice_xbar_lookup[slice].l1, slice_xbar_lookup[slice].entry
+      }] = slice_xbar_lookup_valid[slice];
     end
 
     assign source_dest[N_SLICES+slice] = slice_xbar_cpl_valid[slice] ? slice_xbar_cpl[slice].dest : '0;
-    assign source_rsp[slice]           = slice_xbar_lookup[slice].rsp;
-    assign source_rsp[N_SLICES+slice]  = slice_xbar_cpl[slice].rsp;
+    assign source_rsp[slice] = slice_xbar_lookup[slice].rsp;
+    assign source_rsp[N_SLICES+slice] = slice_xbar_cpl[slice].rsp;
   end
 
   for (genvar l1 = 0; l1 < N_L1; l1++) begin : g_land_l1
@@ -105,7 +106,7 @@ module sst_xbar
 
       always_comb begin
         xbar_l1_land[l1][entry] = '0;
-        for (int source = 0; source < N_SOURCES; source++) begin
+        for (int unsigned source = 0; source < N_SOURCES; source++) begin
           if (hit[source]) xbar_l1_land[l1][entry] = xbar_l1_land[l1][entry] | source_rsp[source];
         end
       end

@@ -1,0 +1,654 @@
+// =============================================================================
+// tb_axi_env.sv : memory port against a behavioural AXI4 slave
+// =============================================================================
+
+module tb_axi_env
+  import sst_pkg::*;
+#(
+    parameter int unsigned N_WALKERS = 8,
+    parameter int unsigned CYCLES    = 20000
+) (
+    input  logic clk,
+    output logic done
+);
+
+  localparam int unsigned N_IDS = 1 << AXI_ID_W;
+  localparam int unsigned MEM_WORDS = 32;
+  localparam int unsigned MAX_RETRIES = 4;
+  localparam logic [PA_W-1:0] MEM_BASE = 56'h00_1234_5678_9000;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                               rst_n;
+  logic                               pool_axi_req_valid;
+  sst_mem_req_t                       pool_axi_req;
+  logic                               axi_pool_req_ready;
+  logic                               axi_pool_rd_valid;
+  sst_mem_rd_rsp_t                    axi_pool_rd;
+  logic                               axi_pool_wr_valid;
+  sst_mem_wr_rsp_t                    axi_pool_wr;
+  logic            [    AXI_ID_W-1:0] awid;
+  logic            [  AXI_ADDR_W-1:0] awaddr;
+  logic            [             7:0] awlen;
+  logic            [             2:0] awsize;
+  logic            [             1:0] awburst;
+  logic                               awlock;
+  logic            [             3:0] awcache;
+  logic            [             2:0] awprot;
+  logic            [             3:0] awqos;
+  logic                               awvalid;
+  logic                               awready;
+  logic            [  AXI_DATA_W-1:0] wdata;
+  logic            [AXI_DATA_W/8-1:0] wstrb;
+  logic                               wlast;
+  logic                               wvalid;
+  logic                               wready;
+  logic            [    AXI_ID_W-1:0] bid;
+  logic            [             1:0] bresp;
+  logic                               bvalid;
+  logic                               bready;
+  logic            [    AXI_ID_W-1:0] arid;
+  logic            [  AXI_ADDR_W-1:0] araddr;
+  logic            [             7:0] arlen;
+  logic            [             2:0] arsize;
+  logic            [             1:0] arburst;
+  logic                               arlock;
+  logic            [             3:0] arcache;
+  logic            [             2:0] arprot;
+  logic            [             3:0] arqos;
+  logic                               arvalid;
+  logic                               arready;
+  logic            [    AXI_ID_W-1:0] rid;
+  logic            [  AXI_DATA_W-1:0] rdata;
+  logic            [             1:0] rresp;
+  logic                               rlast;
+  logic                               rvalid;
+  logic                               rready;
+
+  sst_axi_port #(
+      .N_WALKERS(N_WALKERS)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pool_axi_req_valid(pool_axi_req_valid),
+      .pool_axi_req      (pool_axi_req),
+      .axi_pool_req_ready(axi_pool_req_ready),
+      .axi_pool_rd_valid (axi_pool_rd_valid),
+      .axi_pool_rd       (axi_pool_rd),
+      .axi_pool_wr_valid (axi_pool_wr_valid),
+      .axi_pool_wr       (axi_pool_wr),
+      .m_axi_awid        (awid),
+      .m_axi_awaddr      (awaddr),
+      .m_axi_awlen       (awlen),
+      .m_axi_awsize      (awsize),
+      .m_axi_awburst     (awburst),
+      .m_axi_awlock      (awlock),
+      .m_axi_awcache     (awcache),
+      .m_axi_awprot      (awprot),
+      .m_axi_awqos       (awqos),
+      .m_axi_awvalid     (awvalid),
+      .m_axi_awready     (awready),
+      .m_axi_wdata       (wdata),
+      .m_axi_wstrb       (wstrb),
+      .m_axi_wlast       (wlast),
+      .m_axi_wvalid      (wvalid),
+      .m_axi_wready      (wready),
+      .m_axi_bid         (bid),
+      .m_axi_bresp       (bresp),
+      .m_axi_bvalid      (bvalid),
+      .m_axi_bready      (bready),
+      .m_axi_arid        (arid),
+      .m_axi_araddr      (araddr),
+      .m_axi_arlen       (arlen),
+      .m_axi_arsize      (arsize),
+      .m_axi_arburst     (arburst),
+      .m_axi_arlock      (arlock),
+      .m_axi_arcache     (arcache),
+      .m_axi_arprot      (arprot),
+      .m_axi_arqos       (arqos),
+      .m_axi_arvalid     (arvalid),
+      .m_axi_arready     (arready),
+      .m_axi_rid         (rid),
+      .m_axi_rdata       (rdata),
+      .m_axi_rresp       (rresp),
+      .m_axi_rlast       (rlast),
+      .m_axi_rvalid      (rvalid),
+      .m_axi_rready      (rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected AXI requests, in pool order per channel
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0]     addr;
+    logic                lock;
+  } address_t;
+
+  address_t        expected_ar[$];
+  address_t        expected_aw[$];
+  logic     [63:0] expected_w [$];
+
+  // ---------------------------------------------------------------------------
+  // Slave model
+  // ---------------------------------------------------------------------------
+  // Reads complete in any order once their latency has passed. Writes pair
+  // AW and W in arrival order. Each ID has its own exclusive monitor, and a
+  // successful write to an address clears every monitor on it.
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0]     addr;
+    logic                lock;
+    logic [63:0]         data;
+    int unsigned         due;
+  } access_t;
+
+  access_t                slave_reads         [        $];
+  address_t               slave_aw            [        $];
+  logic        [    63:0] slave_w             [        $];
+  access_t                slave_writes        [        $];
+  logic        [    63:0] memory              [MEM_WORDS];
+  logic                   monitor_valid       [    N_IDS];
+  logic        [PA_W-1:0] monitor_addr        [    N_IDS];
+  int unsigned            cycle;
+
+  // stimulus knobs, changed by phase
+  int unsigned            ready_odds;
+  int unsigned            max_latency;
+  int unsigned            error_odds;
+  int unsigned            no_monitor_odds;
+  int unsigned            intruder_odds;
+  int unsigned            request_odds;
+
+  // coverage counters
+  int unsigned            count_reads;
+  int unsigned            count_excl_reads;
+  int unsigned            count_writes;
+  int unsigned            count_write_done;
+  int unsigned            count_write_fail;
+  int unsigned            count_write_error;
+  int unsigned            count_read_error;
+  int unsigned            count_excl_okay;
+  int unsigned            count_out_of_order;
+  int unsigned            count_w_before_aw;
+  int unsigned            count_full_rate;
+  int unsigned            issue_number;
+  int unsigned            last_returned_issue;
+
+  function automatic int unsigned word_of(logic [PA_W-1:0] addr);
+    return int'(addr[3+:$clog2(MEM_WORDS)]);
+  endfunction
+
+  function automatic logic [1:0] random_error();
+    return $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walker models
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    EXCL_IDLE,
+    EXCL_READ,
+    EXCL_WANT_WRITE,
+    EXCL_WRITE,
+    EXCL_WANT_READ
+  } excl_state_e;
+
+  logic                   read_busy     [N_WALKERS];
+  excl_state_e            excl_state    [N_WALKERS];
+  logic        [PA_W-1:0] excl_addr     [N_WALKERS];
+  logic        [    63:0] excl_data     [N_WALKERS];
+  int unsigned            excl_tries    [N_WALKERS];
+  int unsigned            issue_of_id   [    N_IDS];
+  logic                   pool_accepted;
+
+  function automatic logic [PA_W-1:0] random_addr();
+    return MEM_BASE | PA_W'($urandom_range(0, MEM_WORDS - 1) << 3);
+  endfunction
+
+  task automatic reset_models();
+    expected_ar.delete();
+    expected_aw.delete();
+    expected_w.delete();
+    slave_reads.delete();
+    slave_aw.delete();
+    slave_w.delete();
+    slave_writes.delete();
+    for (int unsigned id = 0; id < N_IDS; id++) monitor_valid[id] = 1'b0;
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      read_busy[walker]  = 1'b0;
+      excl_state[walker] = EXCL_IDLE;
+      excl_tries[walker] = 0;
+    end
+    pool_axi_req_valid = 1'b0;
+    pool_accepted      = 1'b0;
+    rvalid             = 1'b0;
+    bvalid             = 1'b0;
+  endtask
+
+  // one new request when the port is free, from a random walker that may send
+  task automatic drive_pool();
+    int unsigned walker;
+    int unsigned choice;
+
+    if (pool_accepted) begin
+      pool_axi_req_valid = 1'b0;
+      pool_accepted      = 1'b0;
+    end
+    if (pool_axi_req_valid || $urandom_range(0, 99) >= request_odds) return;
+    walker = $urandom_range(0, N_WALKERS - 1);
+    choice = $urandom_range(0, 2);
+
+    pool_axi_req.walker = WALKER_ID_W'(walker);
+    pool_axi_req.wdata = {$urandom, $urandom};
+    if (excl_state[walker] == EXCL_WANT_WRITE) begin
+      pool_axi_req.op    = MEM_WRITE_EXCL;
+      pool_axi_req.addr  = excl_addr[walker];
+      pool_axi_req.wdata = excl_data[walker];
+    end else if ((choice == 0 || excl_state[walker] == EXCL_WANT_READ)
+                 && excl_state[walker] inside {EXCL_IDLE, EXCL_WANT_READ}) begin
+      pool_axi_req.op = MEM_READ_EXCL;
+      pool_axi_req.addr = (excl_state[walker] == EXCL_WANT_READ) ? excl_addr[walker] : random_addr();
+    end else if (!read_busy[walker]) begin
+      pool_axi_req.op   = MEM_READ;
+      pool_axi_req.addr = random_addr();
+    end else begin
+      return;
+    end
+    pool_axi_req_valid = 1'b1;
+  endtask
+
+  task automatic accept_pool();
+    int unsigned walker;
+    walker = int'(pool_axi_req.walker);
+    case (pool_axi_req.op)
+      MEM_READ: begin
+        read_busy[walker] = 1'b1;
+        expected_ar.push_back('{id: {1'b0, pool_axi_req.walker}, addr: pool_axi_req.addr,
+                              lock: 1'b0});
+        issue_of_id[{1'b0, pool_axi_req.walker}] = issue_number++;
+      end
+      MEM_READ_EXCL: begin
+        excl_state[walker] = EXCL_READ;
+        excl_addr[walker]  = pool_axi_req.addr;
+        expected_ar.push_back('{id: {1'b1, pool_axi_req.walker}, addr: pool_axi_req.addr,
+                              lock: 1'b1});
+        issue_of_id[{1'b1, pool_axi_req.walker}] = issue_number++;
+      end
+      default: begin
+        excl_state[walker] = EXCL_WRITE;
+        expected_aw.push_back('{id: {1'b1, pool_axi_req.walker}, addr: pool_axi_req.addr,
+                              lock: 1'b1});
+        expected_w.push_back(pool_axi_req.wdata);
+      end
+    endcase
+    pool_accepted = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slave driving
+  // ---------------------------------------------------------------------------
+  task automatic drive_slave();
+    arready = ($urandom_range(0, 99) < ready_odds);
+    awready = ($urandom_range(0, 99) < ready_odds);
+    wready  = ($urandom_range(0, 99) < ready_odds);
+
+    // another master writes now and then, breaking reservations
+    if ($urandom_range(0, 999) < intruder_odds) begin
+      logic [PA_W-1:0] addr;
+      addr                  = random_addr();
+      memory[word_of(addr)] = {$urandom, $urandom};
+      for (int unsigned id = 0; id < N_IDS; id++)
+      if (monitor_addr[id] == addr) monitor_valid[id] = 1'b0;
+    end
+
+    // pair write address and data
+    while (slave_aw.size() > 0 && slave_w.size() > 0) begin
+      address_t address;
+      address = slave_aw.pop_front();
+      slave_writes.push_back('{id: address.id, addr: address.addr, lock: 1'b1,
+                             data: slave_w.pop_front(),
+                             due: cycle + $urandom_range(1, max_latency)});
+    end
+
+    // read data, any due read
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+    rid    = AXI_ID_W'($urandom);
+    rdata  = {$urandom, $urandom};
+    rresp  = 2'($urandom);
+    if (slave_reads.size() > 0 && $urandom_range(0, 3) != 0) begin
+      int unsigned pick;
+      pick = $urandom_range(0, slave_reads.size() - 1);
+      if (slave_reads[pick].due <= cycle) begin
+        access_t access;
+        access = slave_reads[pick];
+        slave_reads.delete(pick);
+        rvalid = 1'b1;
+        rlast  = 1'b1;
+        rid    = access.id;
+        rdata  = memory[word_of(access.addr)];
+        if ($urandom_range(0, 99) < error_odds) begin
+          rresp = random_error();
+        end else if (access.lock && $urandom_range(0, 99) >= no_monitor_odds) begin
+          rresp                    = AXI_RESP_EXOKAY;
+          monitor_valid[access.id] = 1'b1;
+          monitor_addr[access.id]  = access.addr;
+        end else begin
+          rresp = AXI_RESP_OKAY;
+        end
+      end
+    end
+
+    // write response, any due write
+    bvalid = 1'b0;
+    bid    = AXI_ID_W'($urandom);
+    bresp  = 2'($urandom);
+    if (slave_writes.size() > 0 && $urandom_range(0, 3) != 0) begin
+      int unsigned pick;
+      pick = $urandom_range(0, slave_writes.size() - 1);
+      if (slave_writes[pick].due <= cycle) begin
+        access_t access;
+        access = slave_writes[pick];
+        slave_writes.delete(pick);
+        bvalid = 1'b1;
+        bid    = access.id;
+        if ($urandom_range(0, 99) < error_odds) begin
+          bresp = random_error();
+        end else if (monitor_valid[access.id] && monitor_addr[access.id] == access.addr) begin
+          bresp                        = AXI_RESP_EXOKAY;
+          memory[word_of(access.addr)] = access.data;
+          for (int unsigned id = 0; id < N_IDS; id++) begin
+            if (monitor_addr[id] == access.addr) monitor_valid[id] = 1'b0;
+          end
+        end else begin
+          bresp = AXI_RESP_OKAY;
+        end
+        monitor_valid[access.id] = 1'b0;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks, made just before the edge that samples the handshakes
+  // ---------------------------------------------------------------------------
+  task automatic check_cycle(logic full_rate);
+    if (pool_axi_req_valid && full_rate) begin
+      if (!axi_pool_req_ready)
+        $fatal(1, "axi W=%0d: request refused with every channel ready", N_WALKERS);
+      count_full_rate++;
+    end
+
+    // requests
+    if (arvalid && arready) begin
+      address_t expected;
+      if (expected_ar.size() == 0) $fatal(1, "axi W=%0d: AR with nothing requested", N_WALKERS);
+      expected = expected_ar.pop_front();
+      if (arid !== expected.id || araddr !== expected.addr || arlock !== expected.lock) begin
+        $fatal(1, "axi W=%0d: AR id %h addr %h lock %b, expected %h %h %b", N_WALKERS, arid,
+               araddr, arlock, expected.id, expected.addr, expected.lock);
+      end
+      if (arlen !== 8'd0 || arsize !== 3'd3 || arburst !== 2'b01 || arcache !== 4'b0011 || arprot !== 3'b001
+          || arqos !== 4'd0) begin
+        $fatal(1, "axi W=%0d: AR attributes", N_WALKERS);
+      end
+      slave_reads.push_back('{id: arid, addr: araddr, lock: arlock, data: '0,
+                            due: cycle + $urandom_range(1, max_latency)});
+    end
+
+    if (awvalid && awready) begin
+      address_t expected;
+      if (expected_aw.size() == 0) $fatal(1, "axi W=%0d: AW with nothing requested", N_WALKERS);
+      expected = expected_aw.pop_front();
+      if (awid !== expected.id || awaddr !== expected.addr || awlock !== 1'b1) begin
+        $fatal(1, "axi W=%0d: AW id %h addr %h lock %b, expected %h %h", N_WALKERS, awid, awaddr,
+               awlock, expected.id, expected.addr);
+      end
+      if (awlen !== 8'd0 || awsize !== 3'd3 || awburst !== 2'b01 || awcache !== 4'b0011 || awprot !== 3'b001
+          || awqos !== 4'd0) begin
+        $fatal(1, "axi W=%0d: AW attributes", N_WALKERS);
+      end
+      slave_aw.push_back('{id: awid, addr: awaddr, lock: awlock});
+    end
+
+    if (wvalid && wready) begin
+      logic [63:0] expected;
+      if (expected_w.size() == 0) $fatal(1, "axi W=%0d: W with nothing requested", N_WALKERS);
+      expected = expected_w.pop_front();
+      if (wdata !== expected || wstrb !== 8'hff || wlast !== 1'b1) begin
+        $fatal(1, "axi W=%0d: W data %h strb %h last %b, expected %h", N_WALKERS, wdata, wstrb,
+               wlast, expected);
+      end
+      if (slave_aw.size() == 0 && !(awvalid && awready)) count_w_before_aw++;
+      slave_w.push_back(wdata);
+    end
+
+    // read responses
+    if (rready !== 1'b1) $fatal(1, "axi W=%0d: RREADY low outside reset", N_WALKERS);
+    if (axi_pool_rd_valid !== rvalid)
+      $fatal(1, "axi W=%0d: rd_valid %b", N_WALKERS, axi_pool_rd_valid);
+    if (rvalid) begin
+      logic        excl;
+      logic        error;
+      int unsigned walker;
+      excl = rid[AXI_ID_W-1];
+      walker = int'(rid[WALKER_ID_W-1:0]);
+      error  = (rresp == AXI_RESP_SLVERR) || (rresp == AXI_RESP_DECERR) || (excl && rresp != AXI_RESP_EXOKAY);
+      if (axi_pool_rd.walker !== WALKER_ID_W'(walker) || axi_pool_rd.excl !== excl
+          || axi_pool_rd.rdata !== rdata || axi_pool_rd.error !== error) begin
+        $fatal(1, "axi W=%0d: read response walker %0d excl %b error %b, expected %0d %b %b",
+               N_WALKERS, axi_pool_rd.walker, axi_pool_rd.excl, axi_pool_rd.error, walker, excl,
+               error);
+      end
+      if (issue_of_id[rid] < last_returned_issue) count_out_of_order++;
+      last_returned_issue = issue_of_id[rid];
+      if (rresp[1]) count_read_error++;
+      if (excl) begin
+        if (excl_state[walker] != EXCL_READ)
+          $fatal(1, "axi W=%0d: exclusive data for walker %0d unasked", N_WALKERS, walker);
+        count_excl_reads++;
+        if (rresp == AXI_RESP_OKAY) count_excl_okay++;
+        if (error) begin
+          excl_state[walker] = EXCL_IDLE;
+        end else begin
+          excl_state[walker] = EXCL_WANT_WRITE;
+          excl_data[walker]  = rdata | 64'h40;
+        end
+      end else begin
+        if (!read_busy[walker])
+          $fatal(1, "axi W=%0d: read data for walker %0d unasked", N_WALKERS, walker);
+        read_busy[walker] = 1'b0;
+        count_reads++;
+      end
+    end
+
+    // write responses
+    if (bready !== 1'b1) $fatal(1, "axi W=%0d: BREADY low outside reset", N_WALKERS);
+    if (axi_pool_wr_valid !== bvalid)
+      $fatal(1, "axi W=%0d: wr_valid %b", N_WALKERS, axi_pool_wr_valid);
+    if (bvalid) begin
+      sst_mem_wr_status_e status;
+      int unsigned        walker;
+      walker = int'(bid[WALKER_ID_W-1:0]);
+      case (bresp)
+        AXI_RESP_EXOKAY: status = MEM_WR_DONE;
+        AXI_RESP_OKAY:   status = MEM_WR_EXCL_FAIL;
+        default:         status = MEM_WR_ERROR;
+      endcase
+      if (axi_pool_wr.walker !== WALKER_ID_W'(walker) || axi_pool_wr.status !== status) begin
+        $fatal(1, "axi W=%0d: write response walker %0d status %0d, expected %0d %0d", N_WALKERS,
+               axi_pool_wr.walker, axi_pool_wr.status, walker, status);
+      end
+      if (excl_state[walker] != EXCL_WRITE)
+        $fatal(1, "axi W=%0d: write response for walker %0d unasked", N_WALKERS, walker);
+      count_writes++;
+      case (status)
+        MEM_WR_DONE: begin
+          count_write_done++;
+          excl_state[walker] = EXCL_IDLE;
+          excl_tries[walker] = 0;
+        end
+        MEM_WR_EXCL_FAIL: begin
+          count_write_fail++;
+          excl_tries[walker]++;
+          excl_state[walker] = (excl_tries[walker] < MAX_RETRIES) ? EXCL_WANT_READ : EXCL_IDLE;
+          if (excl_state[walker] == EXCL_IDLE) excl_tries[walker] = 0;
+        end
+        default: begin
+          count_write_error++;
+          excl_state[walker] = EXCL_IDLE;
+          excl_tries[walker] = 0;
+        end
+      endcase
+    end
+
+    if (pool_axi_req_valid && axi_pool_req_ready) accept_pool();
+  endtask
+
+  // reset state seen on every output
+  task automatic check_quiet(string when);
+    if (arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 || rready !== 1'b0 || bready !== 1'b0
+        || axi_pool_req_ready !== 1'b0) begin
+      $fatal(1, "axi W=%0d: port active %s (ar %b aw %b w %b r %b b %b req %b)", N_WALKERS, when,
+             arvalid, awvalid, wvalid, rready, bready, axi_pool_req_ready);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic set_phase(int unsigned phase);
+    case (phase)
+      0: begin
+        ready_odds = 100;
+        max_latency = 3;
+        error_odds = 0;
+        no_monitor_odds = 0;
+        intruder_odds = 0;
+        request_odds = 100;
+      end
+      1: begin
+        ready_odds = 60;
+        max_latency = 30;
+        error_odds = 5;
+        no_monitor_odds = 5;
+        intruder_odds = 20;
+        request_odds = 70;
+      end
+      2: begin
+        ready_odds = 20;
+        max_latency = 60;
+        error_odds = 3;
+        no_monitor_odds = 2;
+        intruder_odds = 80;
+        request_odds = 90;
+      end
+      default: begin
+        ready_odds = 90;
+        max_latency = 8;
+        error_odds = 8;
+        no_monitor_odds = 10;
+        intruder_odds = 5;
+        request_odds = 40;
+      end
+    endcase
+  endtask
+
+  // The reset always starts with a falling edge, because the model of an
+  // asynchronous reset flop acts only on the edge.
+  task automatic reset_port(int unsigned cycles);
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    reset_models();
+    repeat (cycles) begin
+      @(negedge clk);
+      #1;
+      check_quiet("in reset");
+    end
+    rst_n               = 1'b1;
+
+    // a request is already waiting in the cycle reset is released
+    arready             = 1'b1;
+    awready             = 1'b1;
+    wready              = 1'b1;
+    pool_axi_req_valid  = 1'b1;
+    pool_axi_req.walker = '0;
+    pool_axi_req.op     = MEM_READ;
+    pool_axi_req.addr   = random_addr();
+    pool_axi_req.wdata  = '0;
+    #1;
+    check_quiet("in the release cycle");
+  endtask
+
+  initial begin
+    done                = 1'b0;
+    rvalid              = 1'b0;
+    bvalid              = 1'b0;
+    rlast               = 1'b0;
+    rid                 = '0;
+    rdata               = '0;
+    rresp               = '0;
+    bid                 = '0;
+    bresp               = '0;
+    arready             = 1'b0;
+    awready             = 1'b0;
+    wready              = 1'b0;
+    pool_axi_req        = '0;
+    count_reads         = 0;
+    count_excl_reads    = 0;
+    count_writes        = 0;
+    count_write_done    = 0;
+    count_write_fail    = 0;
+    count_write_error   = 0;
+    count_read_error    = 0;
+    count_excl_okay     = 0;
+    count_out_of_order  = 0;
+    count_w_before_aw   = 0;
+    count_full_rate     = 0;
+    issue_number        = 0;
+    last_returned_issue = 0;
+    for (int unsigned word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
+    for (int unsigned id = 0; id < N_IDS; id++) monitor_addr[id] = '0;
+    set_phase(0);
+    reset_port(3);
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      int unsigned phase;
+      phase = (cycle / 1000) % 4;
+      set_phase(phase);
+
+      @(negedge clk);
+      if (cycle == CYCLES / 2 + 137) begin
+        reset_port(2);
+        continue;
+      end
+      drive_slave();
+      if (phase == 0) begin
+        arready = 1'b1;
+        awready = 1'b1;
+        wready  = 1'b1;
+      end
+      drive_pool();
+      #1;
+      // the buffers need two cycles to drain what a slower phase left
+      check_cycle(phase == 0 && cycle % 1000 >= 2);
+    end
+
+    if (count_reads == 0 || count_excl_reads == 0 || count_write_done == 0 || count_write_fail == 0
+        || count_write_error == 0 || count_read_error == 0 || count_excl_okay == 0 || count_out_of_order == 0
+        || count_w_before_aw == 0 || count_full_rate == 0) begin
+      $fatal(1, "axi W=%0d: a case was never reached", N_WALKERS);
+    end
+    $display(
+        "axi W=%0d: %0d reads, %0d exclusive reads (%0d OKAY), %0d writes (%0d done, %0d failed, %0d errors)",
+        N_WALKERS, count_reads, count_excl_reads, count_excl_okay, count_writes, count_write_done,
+        count_write_fail, count_write_error);
+    $display(
+        "axi W=%0d: %0d read errors, %0d out-of-order returns, %0d W before AW, %0d full-rate requests",
+        N_WALKERS, count_read_error, count_out_of_order, count_w_before_aw, count_full_rate);
+    done = 1'b1;
+  end
+
+endmodule

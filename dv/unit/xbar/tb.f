@@ -1,0 +1,6 @@
+rtl/pkg/sst_pkg.sv
+rtl/common/sst_rr_arbiter.sv
+rtl/xbar/sst_xbar.sv
+rtl/xbar/sst_xbar_checker.sv
+dv/unit/xbar/tb_xbar_env.sv
+dv/unit/xbar/tb_xbar.sv

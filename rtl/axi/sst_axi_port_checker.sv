@@ -1,0 +1,367 @@
+// =============================================================================
+// sst_axi_port_checker.sv : AXI4 and walker-side protocol checks
+// =============================================================================
+
+// The reset is both a flop reset and an assertion disable here, which is
+// harmless in a checker.
+/* verilator lint_off SYNCASYNCNET */
+module sst_axi_port_checker
+  import sst_pkg::*;
+#(
+    parameter int unsigned N_WALKERS = 8
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               pool_axi_req_valid,
+    input sst_mem_req_t                       pool_axi_req,
+    input logic                               axi_pool_req_ready,
+    input logic                               axi_pool_rd_valid,
+    input sst_mem_rd_rsp_t                    axi_pool_rd,
+    input logic                               axi_pool_wr_valid,
+    input sst_mem_wr_rsp_t                    axi_pool_wr,
+    input logic            [    AXI_ID_W-1:0] m_axi_awid,
+    input logic            [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic            [             7:0] m_axi_awlen,
+    input logic            [             2:0] m_axi_awsize,
+    input logic            [             1:0] m_axi_awburst,
+    input logic                               m_axi_awlock,
+    input logic            [             3:0] m_axi_awcache,
+    input logic            [             2:0] m_axi_awprot,
+    input logic            [             3:0] m_axi_awqos,
+    input logic                               m_axi_awvalid,
+    input logic                               m_axi_awready,
+    input logic            [  AXI_DATA_W-1:0] m_axi_wdata,
+    input logic            [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    input logic                               m_axi_wlast,
+    input logic                               m_axi_wvalid,
+    input logic                               m_axi_wready,
+    input logic            [    AXI_ID_W-1:0] m_axi_bid,
+    input logic            [             1:0] m_axi_bresp,
+    input logic                               m_axi_bvalid,
+    input logic                               m_axi_bready,
+    input logic            [    AXI_ID_W-1:0] m_axi_arid,
+    input logic            [  AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic            [             7:0] m_axi_arlen,
+    input logic            [             2:0] m_axi_arsize,
+    input logic            [             1:0] m_axi_arburst,
+    input logic                               m_axi_arlock,
+    input logic            [             3:0] m_axi_arcache,
+    input logic            [             2:0] m_axi_arprot,
+    input logic            [             3:0] m_axi_arqos,
+    input logic                               m_axi_arvalid,
+    input logic                               m_axi_arready,
+    input logic            [    AXI_ID_W-1:0] m_axi_rid,
+    input logic            [  AXI_DATA_W-1:0] m_axi_rdata,
+    input logic            [             1:0] m_axi_rresp,
+    input logic                               m_axi_rlast,
+    input logic                               m_axi_rvalid,
+    input logic                               m_axi_rready
+);
+
+  localparam int unsigned N_IDS = 1 << AXI_ID_W;
+
+  // ---------------------------------------------------------------------------
+  // Reset behaviour
+  // ---------------------------------------------------------------------------
+  logic released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released_q <= 1'b0;
+    else released_q <= 1'b1;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !released_q |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready
+                    && !axi_pool_req_ready);
+
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) released_q |-> m_axi_rready && m_axi_bready);
+
+  // ---------------------------------------------------------------------------
+  // Held transfers
+  // ---------------------------------------------------------------------------
+  // Stalled transfers are registered here rather than written with |=>,
+  // because Verilator 5.052 samples such an antecedent after the edge when it
+  // is logic of flops.
+  localparam int unsigned AR_W = AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4;
+  localparam int unsigned W_W = AXI_DATA_W + AXI_DATA_W / 8 + 1;
+
+  logic                    pool_held_q;
+  logic                    ar_held_q;
+  logic                    aw_held_q;
+  logic                    w_held_q;
+  sst_mem_req_t            pool_req_q;
+  logic         [AR_W-1:0] ar_payload;
+  logic         [AR_W-1:0] aw_payload;
+  logic         [ W_W-1:0] w_payload;
+  logic         [AR_W-1:0] ar_payload_q;
+  logic         [AR_W-1:0] aw_payload_q;
+  logic         [ W_W-1:0] w_payload_q;
+
+  assign ar_payload = {
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arqos
+  };
+  assign aw_payload = {
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awqos
+  };
+  assign w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_held_q <= 1'b0;
+      ar_held_q   <= 1'b0;
+      aw_held_q   <= 1'b0;
+      w_held_q    <= 1'b0;
+    end else begin
+      pool_held_q <= pool_axi_req_valid && !axi_pool_req_ready;
+      ar_held_q   <= m_axi_arvalid && !m_axi_arready;
+      aw_held_q   <= m_axi_awvalid && !m_axi_awready;
+      w_held_q    <= m_axi_wvalid && !m_axi_wready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pool_req_q   <= pool_axi_req;
+    ar_payload_q <= ar_payload;
+    aw_payload_q <= aw_payload;
+    w_payload_q  <= w_payload;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walker side
+  // ---------------------------------------------------------------------------
+  logic                pool_accept;
+  logic [AXI_ID_W-1:0] pool_id;
+  logic [   N_IDS-1:0] pool_busy_q;
+  logic [   N_IDS-1:0] pool_done;
+
+  assign pool_accept = pool_axi_req_valid && axi_pool_req_ready;
+  assign pool_id     = {pool_axi_req.op != MEM_READ, pool_axi_req.walker};
+
+  always_comb begin
+    pool_done = '0;
+    if (axi_pool_rd_valid) pool_done[{axi_pool_rd.excl, axi_pool_rd.walker}] = 1'b1;
+    if (axi_pool_wr_valid) pool_done[{1'b1, axi_pool_wr.walker}] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_busy_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < N_IDS; id++) begin
+        if (pool_accept && pool_id == AXI_ID_W'(id)) pool_busy_q[id] <= 1'b1;
+        else if (pool_done[id]) pool_busy_q[id] <= 1'b0;
+      end
+    end
+  end
+
+  a_pool_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_held_q |-> pool_axi_req_valid && pool_axi_req == pool_req_q);
+
+  a_pool_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_axi_req_valid |-> pool_axi_req.op inside {MEM_READ, MEM_READ_EXCL, MEM_WRITE_EXCL});
+
+  a_pool_walker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_axi_req_valid |-> 32'(pool_axi_req.walker) < N_WALKERS);
+
+  a_pool_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_axi_req_valid |-> pool_axi_req.addr[2:0] == 3'b000);
+
+  // A response and a new request on one ID in the same cycle are allowed.
+  a_pool_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_accept |-> !pool_busy_q[pool_id] || pool_done[pool_id]);
+
+  a_pool_rd_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_pool_rd_valid |-> pool_busy_q[{
+    axi_pool_rd.excl, axi_pool_rd.walker
+  }]);
+
+  a_pool_wr_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_pool_wr_valid |-> pool_busy_q[{
+    1'b1, axi_pool_wr.walker
+  }]);
+
+  a_pool_rd_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_pool_rd_valid |-> axi_pool_rd.rdata == m_axi_rdata
+                          && axi_pool_rd.error == (m_axi_rresp[1] || (axi_pool_rd.excl
+                                                   && m_axi_rresp != AXI_RESP_EXOKAY)));
+
+  a_pool_wr_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_pool_wr_valid |-> (axi_pool_wr.status == MEM_WR_ERROR) == m_axi_bresp[1]
+                          && (axi_pool_wr.status == MEM_WR_DONE) == (m_axi_bresp == AXI_RESP_EXOKAY));
+
+  // ---------------------------------------------------------------------------
+  // Channel handshakes
+  // ---------------------------------------------------------------------------
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_held_q |-> m_axi_arvalid && ar_payload == ar_payload_q);
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_held_q |-> m_axi_awvalid && aw_payload == aw_payload_q);
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_held_q |-> m_axi_wvalid && w_payload == w_payload_q);
+
+  // ---------------------------------------------------------------------------
+  // Fixed attributes
+  // ---------------------------------------------------------------------------
+  a_ar_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01
+                      && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b001 && m_axi_arqos == 4'd0
+                      && m_axi_araddr[2:0] == 3'b000 && m_axi_arlock == m_axi_arid[AXI_ID_W-1]);
+
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen == 8'd0 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01
+                      && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b001 && m_axi_awqos == 4'd0
+                      && m_axi_awaddr[2:0] == 3'b000 && m_axi_awlock && m_axi_awid[AXI_ID_W-1]);
+
+  a_w_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid |-> m_axi_wstrb == '1 && m_axi_wlast);
+
+  // ---------------------------------------------------------------------------
+  // Outstanding accesses per ID
+  // ---------------------------------------------------------------------------
+  // W carries no ID. A write has its data once the W count has passed the
+  // number of AW transfers before its own.
+  logic        [N_IDS-1:0] read_busy_q;
+  logic        [N_IDS-1:0] write_busy_q;
+  int unsigned             aw_count_q;
+  int unsigned             w_count_q;
+  int unsigned             aw_number_q  [N_IDS];
+  logic                    ar_fire;
+  logic                    aw_fire;
+  logic                    w_fire;
+  logic                    r_fire;
+  logic                    b_fire;
+
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire  = m_axi_wvalid && m_axi_wready;
+  assign r_fire  = m_axi_rvalid && m_axi_rready;
+  assign b_fire  = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy_q  <= '0;
+      write_busy_q <= '0;
+      aw_count_q   <= 0;
+      w_count_q    <= 0;
+      for (int unsigned id = 0; id < N_IDS; id++) aw_number_q[id] <= 0;
+    end else begin
+      if (r_fire) read_busy_q[m_axi_rid] <= 1'b0;
+      if (ar_fire) read_busy_q[m_axi_arid] <= 1'b1;
+      if (b_fire) write_busy_q[m_axi_bid] <= 1'b0;
+      if (aw_fire) begin
+        write_busy_q[m_axi_awid] <= 1'b1;
+        aw_number_q[m_axi_awid]  <= aw_count_q;
+        aw_count_q               <= aw_count_q + 1;
+      end
+      if (w_fire) w_count_q <= w_count_q + 1;
+    end
+  end
+
+  a_ar_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_fire |-> !read_busy_q[m_axi_arid] && !write_busy_q[m_axi_arid]);
+
+  a_aw_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_fire |-> !write_busy_q[m_axi_awid] && !read_busy_q[m_axi_awid]);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> read_busy_q[m_axi_rid]);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rlast);
+
+  a_r_exokay_excl_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && m_axi_rresp == AXI_RESP_EXOKAY |-> m_axi_rid[AXI_ID_W-1]);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid |-> write_busy_q[m_axi_bid] && w_count_q > aw_number_q[m_axi_bid]);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind sst_axi_port sst_axi_port_checker #(
+    .N_WALKERS(N_WALKERS)
+) u_sst_axi_port_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pool_axi_req_valid(pool_axi_req_valid),
+    .pool_axi_req      (pool_axi_req),
+    .axi_pool_req_ready(axi_pool_req_ready),
+    .axi_pool_rd_valid (axi_pool_rd_valid),
+    .axi_pool_rd       (axi_pool_rd),
+    .axi_pool_wr_valid (axi_pool_wr_valid),
+    .axi_pool_wr       (axi_pool_wr),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awlock      (m_axi_awlock),
+    .m_axi_awcache     (m_axi_awcache),
+    .m_axi_awprot      (m_axi_awprot),
+    .m_axi_awqos       (m_axi_awqos),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bid         (m_axi_bid),
+    .m_axi_bresp       (m_axi_bresp),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arburst     (m_axi_arburst),
+    .m_axi_arlock      (m_axi_arlock),
+    .m_axi_arcache     (m_axi_arcache),
+    .m_axi_arprot      (m_axi_arprot),
+    .m_axi_arqos       (m_axi_arqos),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rdata       (m_axi_rdata),
+    .m_axi_rresp       (m_axi_rresp),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready)
+);
