@@ -28,7 +28,7 @@ UNITS       := common l1 xbar l2 walker axi ref
 UNIT_CHECKS := $(addprefix unit-,$(UNITS))
 LINT_CHECKS := lint-verilator-default lint-verilator-small lint-slang-default lint-slang-small
 
-.PHONY: all lint elab test ci print-checks $(LINT_CHECKS)
+.PHONY: all lint elab test ci mutants print-checks $(LINT_CHECKS)
 
 all: lint elab test
 
@@ -91,9 +91,24 @@ TOP_CHECKS :=
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 
 # -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# The table holds deliberate test bugs. A unit's rows join CI once its own
+# tests pass.
+MUTANT_UNITS    := $(shell awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/table.tsv | sort -u)
+MUTANT_UNITS_CI := l2 xbar axi
+MUTANT_CHECKS   := $(addprefix mutants-,$(MUTANT_UNITS_CI))
+
+mutants: $(addprefix mutants-,$(MUTANT_UNITS))
+
+mutants-%:
+	bash scripts/mutants_run.sh $* $(abspath $(BUILD))/mutants-$*
+	@$(PASS)
+
+# -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-CI_CHECKS := $(LINT_CHECKS) elab $(UNIT_CHECKS) $(TOP_CHECKS)
+CI_CHECKS := $(LINT_CHECKS) elab $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
 
 print-checks:
 	@echo $(CI_CHECKS)

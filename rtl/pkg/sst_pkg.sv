@@ -135,6 +135,8 @@ package sst_pkg;
 
   localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Translation context and access attributes
