@@ -370,7 +370,10 @@ Two cores that use the same ASID with different roots never share a cached
 translation, because an ASID is local to a hart. A change of ``satp.MODE`` or
 ``vsatp.MODE`` between Bare and a translating mode needs no fence, as the
 privileged architecture allows, and never hits a translation of the old mode.
-Global translations match any ASID of the same context otherwise.
+Global translations match any ASID of the same context otherwise. The L1s
+serve one hart each and compare the modes, the ASID and the VMID but not the
+roots, because a hart must fence before it reuses an ASID for another page
+table.
 
 Translation rules
 =================
@@ -501,9 +504,10 @@ requests of several L1s to one page at one slice      one MSHR holds them all, o
                                                       entry in the same cycle
 miss at a slice with all 16 MSHRs busy and none       answered retry to the L1, which presents it again; the
 matching                                              core sees only a longer latency
-lookup in the cycle a fill writes the set             the lookup sees the filled entry
+L2 lookup in the cycle a fill writes its set          the lookup sees the filled entry
 two fills of one superpage from different 4 KiB       both may be installed; they hold the same translation
 misses
+L1 lookup in the cycle a fill is written              the lookup may miss and is sent to the L2 again
 walker accesses on one AXI ID                         never more than one outstanding per ID; each walker owns
                                                       one ID for reads and one for its exclusive pair, held
                                                       until the write response

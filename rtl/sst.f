@@ -11,4 +11,7 @@ rtl/l2/sst_l2_mshr.sv
 rtl/l2/sst_l2_slice.sv
 rtl/xbar/sst_xbar.sv
 rtl/axi/sst_axi_port.sv
+rtl/l1/sst_l1_array.sv
+rtl/l1/sst_l1_miss_queue.sv
+rtl/l1/sst_l1_tlb.sv
 rtl/top/sst_top.sv

@@ -1,0 +1,7 @@
+rtl/pkg/sst_pkg.sv
+rtl/common/sst_rr_arbiter.sv
+rtl/l1/sst_l1_array.sv
+rtl/l1/sst_l1_miss_queue.sv
+rtl/l1/sst_l1_tlb.sv
+rtl/l1/sst_l1_tlb_checker.sv
+dv/unit/l1/tb_l1.sv

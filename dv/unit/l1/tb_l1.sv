@@ -1,0 +1,1496 @@
+// =============================================================================
+// tb_l1.sv : L1 TLB unit testbench with reference model
+// =============================================================================
+
+module tb_l1
+  import sst_pkg::*;
+#(
+    parameter int unsigned N_SLICES = 4,
+    parameter int unsigned L1_ID    = 1
+);
+
+  // even L1 ids serve instruction fetch
+  localparam bit INSTRUCTION = (L1_ID % 2 == 0);
+  localparam int unsigned N_CONTEXTS = 7;
+  localparam int unsigned BULK_PAGES = 80;
+  localparam longint RANDOM_RUN = 200000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  sst_cfg_t                       cfg;
+  logic                           core_l1_req_valid;
+  sst_lookup_req_t                core_l1_req;
+  logic                           l1_core_req_ready;
+  logic                           l1_core_rsp_valid;
+  sst_lookup_rsp_t                l1_core_rsp;
+  logic                           l1_core_cpl_valid;
+  sst_completion_t                l1_core_cpl;
+  logic            [N_SLICES-1:0] l1_xbar_req_valid;
+  sst_l2_req_t     [N_SLICES-1:0] l1_xbar_req;
+  logic            [N_SLICES-1:0] xbar_l1_req_ready;
+  logic            [ L1_MISS-1:0] xbar_l1_land_valid;
+  sst_l2_rsp_t     [ L1_MISS-1:0] xbar_l1_land;
+  logic                           ring_l1_inval_valid;
+  sst_fence_t                     ring_l1_inval;
+
+  sst_l1_tlb #(
+      .L1_ID   (L1_ID),
+      .N_SLICES(N_SLICES)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .core_l1_req_valid  (core_l1_req_valid),
+      .core_l1_req        (core_l1_req),
+      .l1_core_req_ready  (l1_core_req_ready),
+      .l1_core_rsp_valid  (l1_core_rsp_valid),
+      .l1_core_rsp        (l1_core_rsp),
+      .l1_core_cpl_valid  (l1_core_cpl_valid),
+      .l1_core_cpl        (l1_core_cpl),
+      .l1_xbar_req_valid  (l1_xbar_req_valid),
+      .l1_xbar_req        (l1_xbar_req),
+      .xbar_l1_req_ready  (xbar_l1_req_ready),
+      .xbar_l1_land_valid (xbar_l1_land_valid),
+      .xbar_l1_land       (xbar_l1_land),
+      .ring_l1_inval_valid(ring_l1_inval_valid),
+      .ring_l1_inval      (ring_l1_inval)
+  );
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct {
+    logic [VPN_W-1:0] vpn;
+    sst_ctx_t         ctx;
+    sst_leaf_t        leaf;
+  } model_entry_t;
+
+  typedef struct {
+    int               context_index;
+    logic [VPN_W-1:0] base;
+    sst_level_e       level;
+    sst_level_e       s1_level;
+    logic [PPN_W-1:0] ppn;
+    logic [PPN_W-1:0] gppn;
+    sst_perm_t        s1_perm;
+    sst_perm_t        g_perm;
+    logic [VPN_W-1:0] offsets[2];
+    int               offset_count;
+    bit               bulk;
+  } mapping_t;
+
+  typedef struct {
+    logic [VPN_W-1:0]      vpn;
+    sst_ctx_t              ctx;
+    logic [SLICE_ID_W-1:0] slice;
+    logic [N_TAGS-1:0]     waiters;
+    int                    entry;
+    bit                    awaiting;
+    longint                eligible_min;
+    longint                eligible_max;
+    bit                    sent;
+    bit                    landed;
+    sst_result_t           result;
+    longint                land_cycle;
+  } group_t;
+
+  typedef struct {
+    bit               valid;
+    logic [TAG_W-1:0] tag;
+    logic [VA_W-1:0]  va;
+    logic [VPN_W-1:0] vpn;
+    sst_attr_t        attr;
+    sst_ctx_t         ctx;
+    sst_fault_e       address_fault;
+    bit               hit;
+    model_entry_t     hit_entry;
+    bit               hit_may_drop;
+    longint           cycle;
+  } pending_t;
+
+  typedef struct {
+    bit              idle;
+    logic [VA_W-1:0] va;
+    sst_attr_t       attr;
+    sst_ctx_t        ctx;
+  } directed_t;
+
+  typedef struct {
+    int          entry;
+    longint      due;
+    sst_l2_rsp_t rsp;
+  } landing_t;
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  sst_ctx_t                       contexts            [N_CONTEXTS];
+  mapping_t                       maps                [         $];
+  model_entry_t                   model_array         [         $];
+  group_t                         groups              [         $];
+  landing_t                       landings            [         $];
+  directed_t                      directed_q          [         $];
+  sst_fence_t                     fence_q             [         $];
+
+  bit                             tag_busy            [    N_TAGS];
+  sst_attr_t                      tag_attr            [    N_TAGS];
+  longint                         tag_join_min        [    N_TAGS];
+  longint                         tag_join_max        [    N_TAGS];
+  longint                         tag_cycle           [    N_TAGS];
+
+  pending_t                       pending_q;
+  pending_t                       pending_now;
+  longint                         cycle;
+  bit                             loose;
+
+  // stimulus knobs
+  bit                             random_enable;
+  int                             request_pct;
+  int                             ready_pct;
+  int                             retry_pct;
+  int                             fault_pct;
+  int                             fence_pct;
+  int                             target_fence_pct;
+  int                             delay_min;
+  int                             delay_max;
+  int                             bad_address_pct;
+  bit                             bulk_enable;
+  longint                         budget_tag_cycle;
+  int                             budget_tag;
+
+  // next-cycle inputs, applied on the falling edge
+  logic                           next_req_valid;
+  sst_lookup_req_t                next_req;
+  logic            [N_SLICES-1:0] next_ready;
+  logic            [ L1_MISS-1:0] next_land_valid;
+  sst_l2_rsp_t     [ L1_MISS-1:0] next_land;
+  logic                           next_inval_valid;
+  sst_fence_t                     next_inval;
+
+  // coverage counters
+  int                             cover_hit;
+  int                             cover_hit_run;
+  int                             cover_hit_run_max;
+  int                             cover_miss;
+  int                             cover_join;
+  int                             cover_retry;
+  int                             cover_fault_hit;
+  int                             cover_slow;
+  int                             cover_stay;
+  int                             cover_resend;
+  int                             cover_fast;
+  int                             cover_budget;
+  int                             cover_guest_cpl;
+  int                             cover_page_cpl;
+  int                             cover_result_fault;
+  int                             cover_land_retry;
+  int                             cover_fence_kind    [         7];
+  int                             cover_fence_fill;
+  int                             cover_fence_removed;
+  int                             cover_address_fault;
+  int                             cover_reset_first;
+  int                             cover_loose_hit;
+  int                             cover_full;
+  int                             cover_drain_join;
+  int                             cover_guest_ad;
+  int                             cover_slow_keep;
+
+  task automatic fail(string message);
+    $fatal(1, "cycle %0d: %s", cycle, message);
+  endtask
+
+  // ===========================================================================
+  // Reference rules
+  // ===========================================================================
+  function automatic sst_ctx_t model_normalize(sst_ctx_t raw);
+    sst_ctx_t result;
+    result = raw;
+    if (!raw.virt) begin
+      result.g_mode = MODE_BARE;
+      result.vmid   = '0;
+      result.g_root = '0;
+    end
+    if (result.s1_mode == MODE_BARE) begin
+      result.asid    = '0;
+      result.s1_root = '0;
+    end
+    if (result.g_mode == MODE_BARE) result.g_root = '0;
+    return result;
+  endfunction
+
+  function automatic logic [VPN_W-1:0] page_of(logic [VPN_W-1:0] vpn, sst_level_e level);
+    return vpn >> (9 * int'(level));
+  endfunction
+
+  function automatic bit g_active(sst_ctx_t ctx);
+    return ctx.virt && ctx.g_mode != MODE_BARE;
+  endfunction
+
+  function automatic bit kind_ok(sst_access_e access, sst_perm_t perm, bit mxr);
+    case (access)
+      ACCESS_STORE: return perm.w;
+      ACCESS_FETCH: return perm.x;
+      default:      return perm.r || (mxr && perm.x);
+    endcase
+  endfunction
+
+  function automatic sst_fault_e model_verdict(sst_attr_t attr, sst_ctx_t ctx, sst_leaf_t leaf);
+    bit s1_pass;
+    bit g_pass;
+    bit priv_pass;
+    s1_pass = 1'b1;
+    g_pass  = 1'b1;
+    if (ctx.s1_mode != MODE_BARE) begin
+      if (attr.priv == PRIV_U) priv_pass = leaf.s1_perm.u;
+      else priv_pass = !leaf.s1_perm.u || (attr.s1_sum && attr.access != ACCESS_FETCH);
+      s1_pass = priv_pass && kind_ok(attr.access, leaf.s1_perm, attr.s1_mxr);
+    end
+    if (g_active(ctx)) begin
+      g_pass = leaf.g_perm.u && kind_ok(attr.access, leaf.g_perm, attr.g_mxr);
+    end
+    if (!s1_pass) return FAULT_PAGE;
+    if (!g_pass) return FAULT_GUEST_PAGE;
+    return FAULT_NONE;
+  endfunction
+
+  function automatic bit s1_ad_pass(sst_access_e access, sst_ctx_t ctx, sst_leaf_t leaf);
+    if (ctx.s1_mode == MODE_BARE) return 1'b1;
+    return leaf.s1_perm.a && (access != ACCESS_STORE || leaf.s1_perm.d);
+  endfunction
+
+  function automatic bit g_ad_pass(sst_access_e access, sst_ctx_t ctx, sst_leaf_t leaf);
+    if (!g_active(ctx)) return 1'b1;
+    return leaf.g_perm.a && (access != ACCESS_STORE || leaf.g_perm.d);
+  endfunction
+
+  function automatic sst_fault_e address_check(logic [VA_W-1:0] va, sst_ctx_t ctx);
+    case (ctx.s1_mode)
+      MODE_SV39: if ($signed(va) != $signed({{25{va[38]}}, va[38:0]})) return FAULT_PAGE;
+      MODE_SV48: if ($signed(va) != $signed({{16{va[47]}}, va[47:0]})) return FAULT_PAGE;
+      default: begin
+        if (ctx.virt && ctx.g_mode == MODE_SV39 && (va >> 41) != 0) return FAULT_GUEST_PAGE;
+        if (ctx.virt && ctx.g_mode == MODE_SV48 && (va >> 50) != 0) return FAULT_GUEST_PAGE;
+      end
+    endcase
+    return FAULT_NONE;
+  endfunction
+
+  function automatic bit same_space(sst_ctx_t a, sst_ctx_t b);
+    return a.virt == b.virt && a.s1_mode == b.s1_mode && a.g_mode == b.g_mode && a.vmid == b.vmid;
+  endfunction
+
+  function automatic bit entry_matches(model_entry_t entry, logic [VPN_W-1:0] vpn, sst_ctx_t ctx);
+    return same_space(entry.ctx, ctx) && (entry.ctx.asid == ctx.asid || entry.leaf.s1_perm.g) &&
+        page_of(entry.vpn, entry.leaf.level) == page_of(vpn, entry.leaf.level);
+  endfunction
+
+  function automatic bit entries_overlap(model_entry_t a, model_entry_t b);
+    sst_level_e wide;
+    wide = (a.leaf.level > b.leaf.level) ? a.leaf.level : b.leaf.level;
+    return same_space(
+        a.ctx, b.ctx
+    ) && (a.ctx.asid == b.ctx.asid || a.leaf.s1_perm.g || b.leaf.s1_perm.g) && page_of(
+        a.vpn, wide
+    ) == page_of(
+        b.vpn, wide
+    );
+  endfunction
+
+  function automatic bit fence_covers(sst_fence_t fence, model_entry_t entry);
+    bit scope;
+    bit asid_match;
+    bit va_match;
+    scope = fence.virt ? (entry.ctx.virt && entry.ctx.vmid == fence.vmid) : !entry.ctx.virt;
+    asid_match = entry.ctx.asid == fence.asid && !entry.leaf.s1_perm.g;
+    va_match = page_of(entry.vpn, entry.leaf.s1_level) ==
+        page_of(fence.addr[VPN_W+11:12], entry.leaf.s1_level);
+    case (fence.kind)
+      FENCE_VS_VA_ASID: return scope && asid_match && va_match;
+      FENCE_VS_ASID:    return scope && asid_match;
+      FENCE_VS_VA:      return scope && va_match;
+      FENCE_VS_ALL:     return scope;
+      FENCE_G_GPA:      return entry.ctx.virt && (fence.all_vmids || entry.ctx.vmid == fence.vmid);
+      FENCE_G_VMID:     return entry.ctx.virt && entry.ctx.vmid == fence.vmid;
+      FENCE_G_ALL:      return entry.ctx.virt;
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [PPN_W-1:0] ppn_for(logic [PPN_W-1:0] ppn, logic [VPN_W-1:0] vpn,
+                                               sst_level_e level);
+    logic [PPN_W-1:0] low;
+    low = (PPN_W'(1) << (9 * int'(level))) - 1;
+    return (ppn & ~low) | (PPN_W'(vpn) & low);
+  endfunction
+
+  // ===========================================================================
+  // Page-table world
+  // ===========================================================================
+  function automatic sst_ctx_t make_ctx(bit virt, sst_mode_e s1_mode, int asid, sst_mode_e g_mode,
+                                        int vmid, int root);
+    sst_ctx_t ctx;
+    ctx.virt    = virt;
+    ctx.s1_mode = s1_mode;
+    ctx.asid    = ASID_W'(asid);
+    ctx.s1_root = PPN_W'(root);
+    ctx.g_mode  = g_mode;
+    ctx.vmid    = VMID_W'(vmid);
+    ctx.g_root  = PPN_W'(root + 1000);
+    return ctx;
+  endfunction
+
+  // canonical 38-bit VPN for a raw page number in a context
+  function automatic logic [VPN_W-1:0] vpn_in(int context_index, longint raw);
+    logic [VPN_W-1:0] vpn;
+    vpn = VPN_W'(raw);
+    case (contexts[context_index].s1_mode)
+      MODE_SV39: vpn = {{11{vpn[26]}}, vpn[26:0]};
+      MODE_SV48: vpn = {{2{vpn[35]}}, vpn[35:0]};
+      default:   vpn = vpn;
+    endcase
+    return vpn;
+  endfunction
+
+  function automatic logic [VA_W-1:0] va_of(sst_ctx_t ctx, logic [VPN_W-1:0] vpn, int offset);
+    logic [VA_W-1:0] va;
+    va = {14'b0, vpn, 12'(offset)};
+    if (ctx.s1_mode == MODE_SV39) va[63:39] = {25{va[38]}};
+    if (ctx.s1_mode == MODE_SV48) va[63:48] = {16{va[47]}};
+    return va;
+  endfunction
+
+  function automatic sst_perm_t random_s1_perm();
+    sst_perm_t perm;
+    perm.r = ($urandom_range(0, 9) != 0);
+    perm.w = perm.r && ($urandom_range(0, 1) != 0);
+    perm.x = ($urandom_range(0, 2) == 0) || !perm.r;
+    perm.u = ($urandom_range(0, 3) == 0);
+    perm.g = 1'b0;
+    perm.a = ($urandom_range(0, 6) != 0);
+    perm.d = perm.a && ($urandom_range(0, 1) != 0);
+    return perm;
+  endfunction
+
+  function automatic sst_perm_t random_g_perm();
+    sst_perm_t perm;
+    perm.r = ($urandom_range(0, 19) != 0);
+    perm.w = perm.r && ($urandom_range(0, 3) != 0);
+    perm.x = ($urandom_range(0, 1) != 0);
+    perm.u = ($urandom_range(0, 14) != 0);
+    perm.g = 1'b0;
+    perm.a = ($urandom_range(0, 9) != 0);
+    perm.d = perm.a && ($urandom_range(0, 2) != 0);
+    return perm;
+  endfunction
+
+  function automatic void add_mapping(int context_index, longint raw, sst_level_e s1_level,
+                                      longint offset_a, longint offset_b, int offset_count,
+                                      bit bulk);
+    mapping_t map;
+    int       combined;
+    map.context_index = context_index;
+    map.base          = vpn_in(context_index, raw);
+    map.s1_level      = s1_level;
+    combined          = int'(s1_level);
+    if (g_active(contexts[context_index])) combined = $urandom_range(0, int'(s1_level));
+    map.level        = sst_level_e'(combined);
+    map.ppn          = PPN_W'({$urandom_range(1, 32'hffff), 20'h0}) << (9 * combined);
+    map.ppn          = map.ppn & {{8{1'b0}}, {36{1'b1}}};
+    map.gppn         = PPN_W'({$urandom_range(1, 32'hfff), 24'h0});
+    map.s1_perm      = random_s1_perm();
+    map.g_perm       = random_g_perm();
+    map.offsets[0]   = VPN_W'(offset_a);
+    map.offsets[1]   = VPN_W'(offset_b);
+    map.offset_count = offset_count;
+    map.bulk         = bulk;
+    maps.push_back(map);
+  endfunction
+
+  function automatic int context_of(sst_ctx_t normalized);
+    for (int index = 0; index < N_CONTEXTS; index++) begin
+      if (model_normalize(contexts[index]) == normalized) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int world_find(logic [VPN_W-1:0] vpn, sst_ctx_t normalized);
+    int context_index;
+    context_index = context_of(normalized);
+    foreach (maps[index]) begin
+      sst_ctx_t owner;
+      owner = model_normalize(contexts[maps[index].context_index]);
+      if ((maps[index].context_index == context_index || (maps[index].s1_perm.g && same_space(
+              owner, normalized
+          ))) && page_of(
+              maps[index].base, maps[index].s1_level
+          ) == page_of(
+              vpn, maps[index].s1_level
+          )) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // a walk by the slice side: hardware A/D only when its own access is allowed
+  function automatic sst_l2_rsp_t respond(sst_l2_req_t request);
+    sst_l2_rsp_t             rsp;
+    int                      index;
+    logic        [VPN_W-1:0] offset;
+    rsp = '0;
+    if ($urandom_range(0, 99) < retry_pct) begin
+      rsp.retry = 1'b1;
+      return rsp;
+    end
+    index = world_find(request.vpn, request.ctx);
+    if (index < 0) begin
+      rsp.result.fault = FAULT_PAGE;
+      return rsp;
+    end
+    if ($urandom_range(0, 99) < fault_pct) begin
+      rsp.result.fault          = sst_fault_e'($urandom_range(1, 3));
+      rsp.result.fault_gpa      = PA_W'({$urandom(), $urandom()});
+      rsp.result.fault_implicit = $urandom_range(0, 1);
+      return rsp;
+    end
+    offset                   = request.vpn - maps[index].base;
+    rsp.result.leaf.ppn      = maps[index].ppn + PPN_W'(offset);
+    rsp.result.leaf.gppn     = maps[index].gppn + PPN_W'(offset);
+    rsp.result.leaf.level    = maps[index].level;
+    rsp.result.leaf.s1_level = maps[index].s1_level;
+    rsp.result.leaf.g_level  = maps[index].level;
+    rsp.result.leaf.s1_perm  = maps[index].s1_perm;
+    rsp.result.leaf.g_perm   = maps[index].g_perm;
+    if (cfg.hw_ad_enable && model_verdict(
+            request.attr, request.ctx, rsp.result.leaf
+        ) == FAULT_NONE) begin
+      if (request.ctx.s1_mode != MODE_BARE) begin
+        maps[index].s1_perm.a = 1'b1;
+        if (request.attr.access == ACCESS_STORE) maps[index].s1_perm.d = 1'b1;
+      end
+      if (g_active(request.ctx)) begin
+        maps[index].g_perm.a = 1'b1;
+        if (request.attr.access == ACCESS_STORE) maps[index].g_perm.d = 1'b1;
+      end
+      rsp.result.leaf.s1_perm = maps[index].s1_perm;
+      rsp.result.leaf.g_perm  = maps[index].g_perm;
+    end
+    return rsp;
+  endfunction
+
+  // ===========================================================================
+  // Model state helpers
+  // ===========================================================================
+  function automatic int group_find(logic [VPN_W-1:0] vpn, sst_ctx_t ctx);
+    foreach (groups[index]) begin
+      if (groups[index].vpn == vpn && groups[index].ctx == ctx) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int group_of_entry(int entry);
+    foreach (groups[index]) begin
+      if (groups[index].entry == entry) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic model_entry_t model_install(logic [VPN_W-1:0] vpn, sst_ctx_t ctx,
+                                                 sst_leaf_t leaf);
+    model_entry_t entry;
+    entry.vpn  = vpn;
+    entry.ctx  = ctx;
+    entry.leaf = leaf;
+    for (int index = model_array.size() - 1; index >= 0; index--) begin
+      if (entries_overlap(model_array[index], entry)) model_array.delete(index);
+    end
+    if (model_array.size() >= L1_ENTRIES) loose = 1'b1;
+    model_array.push_back(entry);
+    return entry;
+  endfunction
+
+  task automatic clear_model();
+    model_array.delete();
+    groups.delete();
+    landings.delete();
+    for (int tag = 0; tag < N_TAGS; tag++) tag_busy[tag] = 1'b0;
+    pending_q.valid   = 1'b0;
+    pending_now.valid = 1'b0;
+    loose             = 1'b0;
+    budget_tag        = -1;
+  endtask
+
+  // ===========================================================================
+  // Response check
+  // ===========================================================================
+  task automatic check_response();
+    pending_t           p;
+    int                 kind;
+    bit                 plain_possible;
+    bit                 slow_possible;
+    int                 group_index;
+    sst_lookup_status_e expected;
+    p = pending_q;
+    if (!p.valid) begin
+      if (l1_core_rsp_valid) fail("response without a request");
+      return;
+    end
+    if (!l1_core_rsp_valid) fail("no response one cycle after the request");
+    if (l1_core_rsp.tag != p.tag)
+      fail($sformatf("response tag %0d, expected %0d", l1_core_rsp.tag, p.tag));
+
+    // address check first
+    if (p.address_fault != FAULT_NONE) begin
+      if (l1_core_rsp.status != LOOKUP_FAULT || l1_core_rsp.fault != p.address_fault) begin
+        fail($sformatf(
+             "address fault expected %s, got %s/%s",
+             p.address_fault.name(),
+             l1_core_rsp.status.name(),
+             l1_core_rsp.fault.name()
+             ));
+      end
+      if (p.address_fault == FAULT_GUEST_PAGE
+          && (l1_core_rsp.fault_gpa != p.va[PA_W-1:0] || l1_core_rsp.fault_implicit)) begin
+        fail("address guest-page fault GPA");
+      end
+      tag_busy[p.tag] = 1'b0;
+      cover_address_fault++;
+      cover_hit_run = 0;
+      return;
+    end
+
+    // 0 plain miss, 1 hit, 2 page fault, 3 miss path from a hit
+    kind = 0;
+    if (p.hit) begin
+      sst_fault_e verdict;
+      verdict = model_verdict(p.attr, p.ctx, p.hit_entry.leaf);
+      if (verdict == FAULT_PAGE) kind = 2;
+      else if (verdict == FAULT_GUEST_PAGE) kind = 3;
+      else if (!s1_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = cfg.hw_ad_enable ? 3 : 2;
+      else if (!g_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = 3;
+      else kind = 1;
+    end
+    plain_possible = (kind == 0) || p.hit_may_drop || loose;
+    slow_possible  = (kind == 3);
+
+    case (l1_core_rsp.status)
+      LOOKUP_HIT: begin
+        if (kind != 1) fail($sformatf("unexpected hit (model kind %0d) va %h", kind, p.va));
+        if (l1_core_rsp.ppn != ppn_for(
+                p.hit_entry.leaf.ppn, p.vpn, p.hit_entry.leaf.level
+            ) || l1_core_rsp.level != p.hit_entry.leaf.level) begin
+          fail($sformatf(
+               "hit ppn %h level %0d, expected %h level %0d",
+               l1_core_rsp.ppn,
+               l1_core_rsp.level,
+               ppn_for(
+                   p.hit_entry.leaf.ppn, p.vpn, p.hit_entry.leaf.level
+               ),
+               p.hit_entry.leaf.level
+               ));
+        end
+        tag_busy[p.tag] = 1'b0;
+        cover_hit++;
+        cover_hit_run++;
+        if (loose) cover_loose_hit++;
+        if (cover_hit_run > cover_hit_run_max) cover_hit_run_max = cover_hit_run;
+        return;
+      end
+      LOOKUP_FAULT: begin
+        if (kind != 2 || l1_core_rsp.fault != FAULT_PAGE) begin
+          fail($sformatf("unexpected fault %s (model kind %0d)", l1_core_rsp.fault.name(), kind));
+        end
+        tag_busy[p.tag] = 1'b0;
+        cover_fault_hit++;
+        cover_hit_run++;
+        return;
+      end
+      default: begin
+        if (!plain_possible && !slow_possible) begin
+          fail($sformatf("%s where the model expects kind %0d", l1_core_rsp.status.name(), kind));
+        end
+      end
+    endcase
+    cover_hit_run = 0;
+
+    // miss queue decision
+    group_index = group_find(p.vpn, p.ctx);
+    expected = (group_index >= 0 || groups.size() < L1_MISS) ? LOOKUP_MISS : LOOKUP_RETRY;
+    if (l1_core_rsp.status != expected) begin
+      fail($sformatf(
+           "status %s, expected %s (%0d groups)",
+           l1_core_rsp.status.name(),
+           expected.name(),
+           groups.size()
+           ));
+    end
+    if (expected == LOOKUP_RETRY) begin
+      tag_busy[p.tag] = 1'b0;
+      cover_retry++;
+      return;
+    end
+
+    cover_miss++;
+    if (slow_possible) cover_slow++;
+    tag_attr[p.tag]     = p.attr;
+    tag_cycle[p.tag]    = p.cycle;
+    tag_join_min[p.tag] = plain_possible ? cycle : cycle + 1;
+    tag_join_max[p.tag] = slow_possible ? cycle + 1 : cycle;
+    if (group_index >= 0) begin
+      groups[group_index].waiters[p.tag] = 1'b1;
+      cover_join++;
+    end else begin
+      group_t group;
+      group.vpn            = p.vpn;
+      group.ctx            = p.ctx;
+      group.slice          = sst_slice_of(p.vpn, p.ctx.vmid, N_SLICES);
+      group.waiters        = '0;
+      group.waiters[p.tag] = 1'b1;
+      group.entry          = -1;
+      group.awaiting       = 1'b1;
+      group.eligible_min   = plain_possible ? cycle : cycle + 2;
+      group.eligible_max   = slow_possible ? cycle + 2 : cycle + 1;
+      group.sent           = 1'b0;
+      group.landed         = 1'b0;
+      group.result         = '0;
+      group.land_cycle     = 0;
+      if (groups.size() == L1_MISS - 1) cover_full++;
+
+      // a plain miss with nothing queued for its slice is presented at once
+      if (plain_possible && !slow_possible) begin
+        bit blocked;
+        bit unsure;
+        blocked = 1'b0;
+        unsure  = 1'b0;
+        foreach (groups[index]) begin
+          if (groups[index].awaiting && groups[index].slice == group.slice) begin
+            if (groups[index].eligible_max <= cycle) blocked = 1'b1;
+            else if (groups[index].eligible_min <= cycle) unsure = 1'b1;
+          end
+        end
+        if (!blocked && !unsure) begin
+          if (!l1_xbar_req_valid[group.slice] || l1_xbar_req[group.slice].vpn != p.vpn
+              || l1_xbar_req[group.slice].ctx != p.ctx
+              || l1_xbar_req[group.slice].attr != p.attr) begin
+            fail($sformatf(
+                 "plain miss not presented on slice %0d in the response cycle", group.slice));
+          end
+          cover_fast++;
+        end
+      end
+      groups.push_back(group);
+    end
+  endtask
+
+  // ===========================================================================
+  // Request evaluation at the compare cycle
+  // ===========================================================================
+  task automatic evaluate_request();
+    pending_now.address_fault = FAULT_NONE;
+    pending_now.valid = 1'b0;
+    if (!(core_l1_req_valid && l1_core_req_ready)) return;
+    if (tag_busy[core_l1_req.tag]) fail("driver reused a busy tag");
+    tag_busy[core_l1_req.tag] = 1'b1;
+    pending_now.valid         = 1'b1;
+    pending_now.tag           = core_l1_req.tag;
+    pending_now.va            = core_l1_req.va;
+    pending_now.vpn           = core_l1_req.va[VPN_W+11:12];
+    pending_now.attr          = core_l1_req.attr;
+    pending_now.ctx           = model_normalize(core_l1_req.ctx);
+    pending_now.address_fault = address_check(core_l1_req.va, pending_now.ctx);
+    pending_now.cycle         = cycle;
+    pending_now.hit           = 1'b0;
+    pending_now.hit_may_drop  = 1'b0;
+    if (budget_arm) begin
+      budget_tag       = int'(core_l1_req.tag);
+      budget_tag_cycle = cycle;
+      budget_arm       = 1'b0;
+    end
+    foreach (model_array[index]) begin
+      if (entry_matches(model_array[index], pending_now.vpn, pending_now.ctx)) begin
+        if (pending_now.hit) fail("model holds two matching entries");
+        pending_now.hit       = 1'b1;
+        pending_now.hit_entry = model_array[index];
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Requests to the slices and the responder
+  // ===========================================================================
+  task automatic observe_grants();
+    for (int slice = 0; slice < N_SLICES; slice++) begin
+      if (l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice]) begin
+        sst_l2_req_t request;
+        int          index;
+        bit          attr_seen;
+        landing_t    landing;
+        request = l1_xbar_req[slice];
+        if (request.l1 != L1_ID_W'(L1_ID)) fail("request carries the wrong L1 id");
+        index = group_find(request.vpn, request.ctx);
+        if (index < 0) fail($sformatf("request for vpn %h with no pending miss", request.vpn));
+        if (!groups[index].awaiting) fail("request for a miss that is not waiting to be sent");
+        if (sst_slice_of(request.vpn, request.ctx.vmid, N_SLICES) != SLICE_ID_W'(slice)) begin
+          fail("request on the wrong slice port");
+        end
+        if (groups[index].entry < 0) begin
+          if (group_of_entry(int'(request.entry)) >= 0) fail("miss entry used twice");
+          groups[index].entry = int'(request.entry);
+        end else if (groups[index].entry != int'(request.entry)) begin
+          fail("miss changed its entry");
+        end
+        attr_seen = 1'b0;
+        for (int tag = 0; tag < N_TAGS; tag++) begin
+          if (groups[index].waiters[tag] && tag_attr[tag] == request.attr) attr_seen = 1'b1;
+        end
+        if (!attr_seen) fail("request attributes of no waiter");
+        groups[index].awaiting = 1'b0;
+        groups[index].sent     = 1'b1;
+        landing.entry          = int'(request.entry);
+        landing.due            = cycle + $urandom_range(delay_min, delay_max);
+        landing.rsp            = respond(request);
+        landings.push_back(landing);
+      end
+    end
+  endtask
+
+  task automatic observe_landings();
+    for (int entry = 0; entry < L1_MISS; entry++) begin
+      if (xbar_l1_land_valid[entry]) begin
+        int index;
+        index = group_of_entry(entry);
+        if (index < 0 || !groups[index].sent) fail("landing for an entry with no request");
+        groups[index].sent = 1'b0;
+        if (xbar_l1_land[entry].retry) begin
+          groups[index].awaiting     = 1'b1;
+          groups[index].eligible_min = cycle + 1;
+          groups[index].eligible_max = cycle + 1;
+          cover_land_retry++;
+        end else begin
+          groups[index].landed     = 1'b1;
+          groups[index].result     = xbar_l1_land[entry].result;
+          groups[index].land_cycle = cycle;
+          if (target_fence_pct > 0 && $urandom_range(
+                  0, 99
+              ) < target_fence_pct && fence_q.size() == 0) begin
+            sst_fence_t fence;
+            fence      = '0;
+            fence.kind = ($urandom_range(0, 1) != 0) ? FENCE_VS_VA : FENCE_VS_ALL;
+            fence.virt = groups[index].ctx.virt;
+            fence.vmid = groups[index].ctx.vmid;
+            fence.asid = groups[index].ctx.asid;
+            fence.addr = {14'b0, groups[index].vpn, 12'b0};
+            fence_q.push_back(fence);
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Drain and completion check
+  // ===========================================================================
+  model_entry_t drained_entry;
+  bit           drained_install;
+
+  task automatic observe_drain();
+    int                       entry;
+    int                       index;
+    sst_result_t              result;
+    logic        [N_TAGS-1:0] must;
+    logic        [N_TAGS-1:0] may;
+    logic        [N_TAGS-1:0] actual;
+    sst_fault_e               verdicts   [N_TAGS];
+    bit                       guest_seen;
+    drained_install = 1'b0;
+    if (!dut.u_miss_queue.drain_valid) begin
+      if (l1_core_cpl_valid) fail("completion without a drain");
+      return;
+    end
+    entry = int'(dut.u_miss_queue.drain_index);
+    index = group_of_entry(entry);
+    if (index < 0 || !groups[index].landed) fail($sformatf("drain of entry %0d not landed", entry));
+    result = groups[index].result;
+    must   = '0;
+    may    = '0;
+    guest_seen = 1'b0;
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      verdicts[tag] = FAULT_NONE;
+      if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
+      if (groups[index].waiters[tag] && tag_join_min[tag] > cycle) cover_slow_keep++;
+      if (groups[index].waiters[tag] && tag_join_min[tag] < cycle) begin
+        bit stays;
+        stays = 1'b0;
+        if (result.fault != FAULT_NONE) begin
+          verdicts[tag] = result.fault;
+        end else begin
+          verdicts[tag] = model_verdict(tag_attr[tag], groups[index].ctx, result.leaf);
+          if (verdicts[tag] == FAULT_NONE) begin
+            bit s1_pass;
+            bit g_pass;
+            s1_pass = s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf);
+            g_pass  = g_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf);
+            if (!s1_pass || !g_pass) begin
+              if (cfg.hw_ad_enable) stays = 1'b1;
+              else verdicts[tag] = s1_pass ? FAULT_GUEST_PAGE : FAULT_PAGE;
+            end
+          end
+        end
+        if (stays) begin
+          cover_stay++;
+        end else if (tag_join_max[tag] < cycle) begin
+          must[tag] = 1'b1;
+          may[tag]  = 1'b1;
+        end else begin
+          may[tag] = 1'b1;
+        end
+      end
+    end
+    actual = l1_core_cpl_valid ? l1_core_cpl.tags : '0;
+    if ((actual & ~may) != '0 || (must & ~actual) != '0) begin
+      fail($sformatf("completion tags %h, expected %h (may %h)", actual, must, may));
+    end
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      if (actual[tag]) begin
+        if (l1_core_cpl.fault[tag] != verdicts[tag]) begin
+          fail($sformatf(
+               "tag %0d completed with %s, expected %s",
+               tag,
+               l1_core_cpl.fault[tag].name(),
+               verdicts[tag].name()
+               ));
+        end
+        if (verdicts[tag] == FAULT_GUEST_PAGE) guest_seen = 1'b1;
+        if (verdicts[tag] == FAULT_GUEST_PAGE && result.fault == FAULT_NONE) cover_guest_cpl++;
+        if (verdicts[tag] == FAULT_PAGE && result.fault == FAULT_NONE) cover_page_cpl++;
+        if (verdicts[tag] == FAULT_GUEST_PAGE && result.fault == FAULT_NONE && model_verdict(
+                tag_attr[tag], groups[index].ctx, result.leaf
+            ) == FAULT_NONE) begin
+          cover_guest_ad++;
+        end
+        tag_busy[tag] = 1'b0;
+        if (budget_tag == tag) begin
+          if (cycle - budget_tag_cycle != 6) begin
+            fail($sformatf("idle L2 hit completed after %0d cycles", cycle - budget_tag_cycle));
+          end
+          cover_budget++;
+          budget_tag = -1;
+        end
+      end
+    end
+    if (actual != '0) begin
+      if (result.fault != FAULT_NONE) begin
+        cover_result_fault++;
+        if (l1_core_cpl.fault_gpa != result.fault_gpa
+            || l1_core_cpl.fault_implicit != result.fault_implicit) begin
+          fail("fault GPA of a walk fault");
+        end
+      end else begin
+        if (l1_core_cpl.ppn != result.leaf.ppn || l1_core_cpl.level != result.leaf.level) begin
+          fail("completion ppn or level");
+        end
+        if (guest_seen && (l1_core_cpl.fault_gpa != {result.leaf.gppn, 12'b0}
+                           || l1_core_cpl.fault_implicit)) begin
+          fail("guest-page fault GPA of a completion");
+        end
+      end
+    end
+
+    // install and entry update
+    if (result.fault == FAULT_NONE && s1_ad_pass(
+            ACCESS_LOAD, groups[index].ctx, result.leaf
+        ) && g_ad_pass(
+            ACCESS_LOAD, groups[index].ctx, result.leaf
+        )) begin
+      drained_entry   = model_install(groups[index].vpn, groups[index].ctx, result.leaf);
+      drained_install = 1'b1;
+      if (pending_now.valid && pending_now.hit && (entries_overlap(
+              pending_now.hit_entry, drained_entry
+          ) || loose)) begin
+        pending_now.hit_may_drop = 1'b1;
+      end
+    end
+    groups[index].waiters = groups[index].waiters & ~actual;
+    groups[index].landed  = 1'b0;
+    if (groups[index].waiters == '0) begin
+      groups.delete(index);
+    end else begin
+      groups[index].awaiting     = 1'b1;
+      groups[index].eligible_min = cycle + 1;
+      groups[index].eligible_max = cycle + 1;
+      cover_resend++;
+    end
+  endtask
+
+  task automatic observe_fence();
+    if (!ring_l1_inval_valid) return;
+    cover_fence_kind[int'(ring_l1_inval.kind)]++;
+    if (drained_install && fence_covers(ring_l1_inval, drained_entry)) cover_fence_fill++;
+    for (int index = model_array.size() - 1; index >= 0; index--) begin
+      if (fence_covers(ring_l1_inval, model_array[index])) begin
+        model_array.delete(index);
+        cover_fence_removed++;
+      end
+    end
+  endtask
+
+  task automatic check_bounds();
+    foreach (groups[index]) begin
+      if (groups[index].landed && cycle - groups[index].land_cycle > 4) begin
+        fail("landed miss not drained within four cycles");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus for the next cycle
+  // ===========================================================================
+  function automatic int free_tag();
+    int start;
+    start = $urandom_range(0, N_TAGS - 1);
+    for (int step = 0; step < N_TAGS; step++) begin
+      int tag;
+      tag = (start + step) % N_TAGS;
+      if (!tag_busy[tag]) return tag;
+    end
+    return -1;
+  endfunction
+
+  function automatic sst_attr_t random_attr();
+    sst_attr_t attr;
+    int        pick;
+    pick = $urandom_range(0, 99);
+    attr.access = (pick < 55) ? ACCESS_LOAD : (pick < 90) ? ACCESS_STORE : ACCESS_FETCH;
+    if (INSTRUCTION) attr.access = ACCESS_FETCH;
+    attr.priv   = ($urandom_range(0, 9) < 6) ? PRIV_S : PRIV_U;
+    attr.s1_sum = $urandom_range(0, 1);
+    attr.s1_mxr = ($urandom_range(0, 2) == 0);
+    attr.g_mxr  = ($urandom_range(0, 2) == 0);
+    return attr;
+  endfunction
+
+  function automatic sst_ctx_t junk_fields(sst_ctx_t ctx);
+    sst_ctx_t result;
+    result = ctx;
+    if (!ctx.virt) begin
+      result.vmid   = VMID_W'($urandom());
+      result.g_root = PPN_W'($urandom());
+      result.g_mode = sst_mode_e'($urandom_range(0, 2));
+    end
+    if (ctx.s1_mode == MODE_BARE) begin
+      result.asid    = ASID_W'($urandom());
+      result.s1_root = PPN_W'($urandom());
+    end
+    return result;
+  endfunction
+
+  function automatic directed_t random_request();
+    directed_t item;
+    int        index;
+    mapping_t  map;
+    int        context_index;
+    do begin
+      index = $urandom_range(0, maps.size() - 1);
+    end while (maps[index].bulk != bulk_enable);
+    map           = maps[index];
+    context_index = map.context_index;
+    if (map.s1_perm.g && $urandom_range(0, 1) != 0) context_index = 1;
+    item.idle = 1'b0;
+    item.ctx = contexts[context_index];
+    item.attr = random_attr();
+    item.va = va_of(
+        item.ctx,
+        map.base + map.offsets[$urandom_range(
+            0, map.offset_count-1
+        )],
+        $urandom_range(
+            0, 4095)
+    );
+    if ($urandom_range(0, 99) < bad_address_pct) begin
+      if (item.ctx.s1_mode == MODE_BARE) item.va[45] = 1'b1;
+      else item.va[60] = ~item.va[60];
+    end
+    return item;
+  endfunction
+
+  function automatic sst_fence_t random_fence();
+    sst_fence_t fence;
+    directed_t  target;
+    target          = random_request();
+    fence           = '0;
+    fence.kind      = sst_fence_kind_e'($urandom_range(0, 6));
+    fence.virt      = target.ctx.virt;
+    fence.vmid      = target.ctx.vmid;
+    fence.all_vmids = ($urandom_range(0, 3) == 0);
+    fence.asid      = target.ctx.asid;
+    fence.addr      = target.va;
+    return fence;
+  endfunction
+
+  task automatic plan_next();
+    directed_t item;
+    int        tag;
+    bit        have;
+
+    // core request
+    next_req_valid = 1'b0;
+    next_req       = '0;
+    have           = 1'b0;
+    if (directed_q.size() > 0) begin
+      item = directed_q[0];
+      if (item.idle) begin
+        void'(directed_q.pop_front());
+      end else if (free_tag() >= 0) begin
+        void'(directed_q.pop_front());
+        have = 1'b1;
+      end
+    end else if (random_enable && $urandom_range(0, 99) < request_pct) begin
+      item = random_request();
+      have = 1'b1;
+    end
+    tag = free_tag();
+    if (have && tag >= 0) begin
+      next_req_valid = 1'b1;
+      next_req.tag   = TAG_W'(tag);
+      next_req.va    = item.va;
+      next_req.attr  = item.attr;
+      next_req.ctx   = junk_fields(item.ctx);
+    end
+
+    // slice side
+    for (int slice = 0; slice < N_SLICES; slice++) begin
+      next_ready[slice] = ($urandom_range(0, 99) < ready_pct);
+    end
+    next_land_valid = '0;
+    next_land       = '0;
+    for (int index = landings.size() - 1; index >= 0; index--) begin
+      if (landings[index].due <= cycle + 1) begin
+        next_land_valid[landings[index].entry] = 1'b1;
+        next_land[landings[index].entry]       = landings[index].rsp;
+        landings.delete(index);
+      end
+    end
+
+    // shootdown ring
+    next_inval_valid = 1'b0;
+    next_inval       = '0;
+    if (fence_q.size() > 0) begin
+      next_inval_valid = 1'b1;
+      next_inval       = fence_q.pop_front();
+    end else if (random_enable && $urandom_range(0, 999) < fence_pct) begin
+      next_inval_valid = 1'b1;
+      next_inval       = random_fence();
+    end
+  endtask
+
+  // ===========================================================================
+  // Per-cycle model
+  // ===========================================================================
+  bit ready_before;
+  bit budget_arm;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      clear_model();
+      next_req_valid   = 1'b0;
+      next_ready       = '0;
+      next_land_valid  = '0;
+      next_inval_valid = 1'b0;
+    end else begin
+      if (core_l1_req_valid && l1_core_req_ready && !ready_before) cover_reset_first++;
+      check_response();
+      evaluate_request();
+      observe_grants();
+      observe_drain();
+      observe_fence();
+      observe_landings();
+      check_bounds();
+      pending_q = pending_now;
+      plan_next();
+    end
+    ready_before = l1_core_req_ready;
+  end
+
+  always @(negedge clk) begin
+    core_l1_req_valid   <= next_req_valid;
+    core_l1_req         <= next_req;
+    xbar_l1_req_ready   <= next_ready;
+    xbar_l1_land_valid  <= next_land_valid;
+    xbar_l1_land        <= next_land;
+    ring_l1_inval_valid <= next_inval_valid;
+    ring_l1_inval       <= next_inval;
+  end
+
+  // ===========================================================================
+  // Directed sequences
+  // ===========================================================================
+  function automatic directed_t request_to(int map_index, int offset_index, sst_access_e access,
+                                           sst_priv_e priv);
+    directed_t item;
+    mapping_t  map;
+    map              = maps[map_index];
+    item.idle        = 1'b0;
+    item.ctx         = contexts[map.context_index];
+    item.attr        = '0;
+    item.attr.access = INSTRUCTION ? ACCESS_FETCH : access;
+    item.attr.priv   = priv;
+    item.va          = va_of(item.ctx, map.base + map.offsets[offset_index], 'h123);
+    return item;
+  endfunction
+
+  function automatic directed_t idle_cycle();
+    directed_t item;
+    item      = '{default: '0};
+    item.idle = 1'b1;
+    return item;
+  endfunction
+
+  function automatic bit any_tag_busy();
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      if (tag_busy[tag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while ((directed_q.size() > 0 || groups.size() > 0 || landings.size() > 0
+            || fence_q.size() > 0 || next_req_valid || pending_q.valid || any_tag_busy())
+           && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    if (groups.size() > 0) fail("misses still pending after the wait");
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      if (tag_busy[tag]) fail($sformatf("tag %0d never got its final response", tag));
+    end
+  endtask
+
+  task automatic set_quiet_slices();
+    ready_pct = 100;
+    retry_pct = 0;
+    fault_pct = 0;
+    delay_min = 4;
+    delay_max = 4;
+  endtask
+
+  int special_dirty[2];
+  int special_wclear[2];
+  int special_user;
+  int special_guest;
+  int special_aclear;
+  int special_g_dirty;
+  int special_g_access;
+  int special_keeper;
+
+  task automatic build_world();
+    int count;
+    contexts[0] = make_ctx(1'b0, MODE_SV39, 1, MODE_SV48, 33, 10);
+    contexts[1] = make_ctx(1'b0, MODE_SV39, 2, MODE_BARE, 0, 11);
+    contexts[2] = make_ctx(1'b0, MODE_SV48, 1, MODE_BARE, 0, 12);
+    contexts[3] = make_ctx(1'b1, MODE_SV39, 1, MODE_SV39, 5, 13);
+    contexts[4] = make_ctx(1'b1, MODE_SV48, 3, MODE_SV48, 6, 14);
+    contexts[5] = make_ctx(1'b1, MODE_BARE, 1, MODE_SV39, 5, 15);
+    contexts[6] = make_ctx(1'b1, MODE_SV39, 1, MODE_BARE, 5, 13);
+
+    // the same VAs in every context, so a context mix-up shows as a wrong PPN
+    for (int index = 0; index < N_CONTEXTS; index++) begin
+      add_mapping(index, 'h10, LEVEL_4K, 0, 0, 1, 1'b0);
+      add_mapping(index, 'h11, LEVEL_4K, 0, 0, 1, 1'b0);
+      add_mapping(index, 'h200, LEVEL_2M, 0, 300, 2, 1'b0);
+    end
+    add_mapping(0, 'h40000, LEVEL_1G, 0, 'h1234, 2, 1'b0);
+    add_mapping(3, 'h40000, LEVEL_1G, 0, 'h1234, 2, 1'b0);
+    add_mapping(4, 'h8000000, LEVEL_512G, 0, 'h12345, 2, 1'b0);
+    add_mapping(2, 'h8000000, LEVEL_512G, 0, 'h12345, 2, 1'b0);
+    add_mapping(0, 'h7fffff0, LEVEL_4K, 0, 0, 1, 1'b0);
+
+    // global page shared by ASIDs 1 and 2
+    add_mapping(0, 'h20, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 1, a: 1, d: 1};
+
+    // pages for the merge and A/D cases
+    for (int index = 0; index < 2; index++) begin
+      add_mapping(2, 'h30 + index, LEVEL_4K, 0, 0, 1, 1'b0);
+      maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 0};
+      special_dirty[index] = maps.size() - 1;
+      add_mapping(2, 'h32 + index, LEVEL_4K, 0, 0, 1, 1'b0);
+      maps[maps.size()-1].s1_perm = '{r: 1, w: 0, x: 0, u: 0, g: 0, a: 1, d: 0};
+      special_wclear[index] = maps.size() - 1;
+    end
+    add_mapping(2, 'h34, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 1, d: 1};
+    special_user = maps.size() - 1;
+    add_mapping(3, 'h34, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 0, x: 0, u: 1, g: 0, a: 1, d: 1};
+    special_guest = maps.size() - 1;
+    add_mapping(2, 'h35, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 0, d: 0};
+    special_aclear = maps.size() - 1;
+    add_mapping(2, 'h38, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 1, d: 0};
+    special_keeper = maps.size() - 1;
+    add_mapping(3, 'h36, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 1, d: 0};
+    special_g_dirty = maps.size() - 1;
+    add_mapping(3, 'h37, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 0, d: 0};
+    special_g_access = maps.size() - 1;
+
+    // bulk pages to force replacement
+    for (int index = 0; index < BULK_PAGES; index++) begin
+      add_mapping(1, 'h1000 + index, LEVEL_4K, 0, 0, 1, 1'b1);
+    end
+
+    // the ordinary working set must fit the array, so the model stays exact
+    count = 0;
+    foreach (maps[index]) begin
+      if (!maps[index].bulk) begin
+        count += (maps[index].offset_count > 1 && page_of(maps[index].offsets[0], maps[index].level)
+                  != page_of(maps[index].offsets[1], maps[index].level)) ? 2 : 1;
+      end
+    end
+    if (count > L1_ENTRIES) fail($sformatf("working set of %0d entries exceeds the array", count));
+    $display("working set: %0d entries, %0d mappings", count, maps.size());
+  endtask
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    cycle               = 0;
+    rst_n               = 1'b1;
+    cfg                 = CFG_RESET;
+    random_enable       = 1'b0;
+    request_pct         = 70;
+    fence_pct           = 0;
+    target_fence_pct    = 0;
+    bad_address_pct     = 0;
+    bulk_enable         = 1'b0;
+    budget_tag          = -1;
+    budget_arm          = 1'b0;
+    ready_before        = 1'b0;
+    core_l1_req_valid   = 1'b0;
+    core_l1_req         = '0;
+    xbar_l1_req_ready   = '0;
+    xbar_l1_land_valid  = '0;
+    xbar_l1_land        = '0;
+    ring_l1_inval_valid = 1'b0;
+    ring_l1_inval       = '0;
+    set_quiet_slices();
+    build_world();
+
+    // The reset falls after time zero so that the asynchronous reset sees an
+    // edge whatever the random initial value of rst_n.
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // idle L2 hit budget
+    budget_arm = 1'b1;
+    directed_q.push_back(request_to(0, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(100);
+    if (cover_budget == 0) fail("idle L2 hit budget not measured");
+
+    // hit every cycle
+    for (int count = 0; count < 30; count++)
+    directed_q.push_back(request_to(0, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(200);
+
+    // four outstanding misses, then a fifth page is retried and a known page joins
+    delay_min = 30;
+    delay_max = 40;
+    for (int index = 1; index < 5; index++)
+    directed_q.push_back(request_to(index * 3, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(16, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(3, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    if (cover_retry == 0 || cover_join == 0) fail("full miss queue not reached");
+
+    // merged load and store, both orders
+    delay_min = 8;
+    delay_max = 10;
+    directed_q.push_back(request_to(special_dirty[0], 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_dirty[0], 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_dirty[1], 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_dirty[1], 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_wclear[0], 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_wclear[0], 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_wclear[1], 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_wclear[1], 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_user, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_user, 0, ACCESS_LOAD, PRIV_U));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_user, 0, ACCESS_STORE, PRIV_U));
+    directed_q.push_back(request_to(special_user, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    if (!INSTRUCTION && (cover_stay == 0 || cover_page_cpl == 0)) fail("merge cases not reached");
+
+    // G-stage fault on a hit goes down the miss path
+    directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_guest, 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    if (cover_guest_cpl == 0 || cover_slow == 0) fail("G-stage fault path not reached");
+
+    // stores keep hitting a D-clear entry while the miss that sets D drains
+    directed_q.push_back(request_to(special_keeper, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    delay_min = 6;
+    delay_max = 6;
+    for (int count = 0; count < 12; count++) begin
+      directed_q.push_back(request_to(special_keeper, 0, ACCESS_STORE, PRIV_S));
+    end
+    wait_idle(300);
+    if (!INSTRUCTION && cover_slow_keep == 0)
+      fail("miss path answer in the drain cycle not reached");
+
+    // A/D clear with hardware update disabled
+    cfg.hw_ad_enable = 1'b0;
+    directed_q.push_back(request_to(special_aclear, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_g_access, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_g_dirty, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_g_dirty, 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    if (!INSTRUCTION && cover_guest_ad == 0) begin
+      fail("G-stage A/D fault with hardware update disabled not reached");
+    end
+    cfg.hw_ad_enable = 1'b1;
+
+    // every invalidation type against a warm array
+    for (int kind = 0; kind < 7; kind++) begin
+      sst_fence_t fence;
+      directed_t  target;
+      foreach (maps[index]) begin
+        if (!maps[index].bulk) directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+      end
+      wait_idle(2000);
+      target          = request_to(kind == 0 ? 0 : (kind * 5) % 21, 0, ACCESS_LOAD, PRIV_S);
+      fence           = '0;
+      fence.kind      = sst_fence_kind_e'(kind);
+      fence.virt      = target.ctx.virt;
+      fence.vmid      = target.ctx.vmid;
+      fence.asid      = target.ctx.asid;
+      fence.all_vmids = (kind == 4);
+      fence.addr      = target.va;
+      fence_q.push_back(fence);
+      repeat (2) @(negedge clk);
+      foreach (maps[index]) begin
+        if (!maps[index].bulk) directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+      end
+      wait_idle(2000);
+    end
+
+    // invalidation in the cycle of a fill
+    target_fence_pct = 100;
+    for (int index = 0; index < 6; index++) begin
+      sst_fence_t fence;
+      directed_t  target;
+      target     = request_to(index, 0, ACCESS_LOAD, PRIV_S);
+      fence      = '0;
+      fence.kind = FENCE_VS_ALL;
+      fence.virt = target.ctx.virt;
+      fence.vmid = target.ctx.vmid;
+      fence_q.push_back(fence);
+      repeat (2) @(negedge clk);
+      directed_q.push_back(target);
+      wait_idle(200);
+      directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+      wait_idle(200);
+    end
+    target_fence_pct = 0;
+    if (cover_fence_fill == 0) fail("invalidation in the cycle of a fill not reached");
+
+    // random traffic with backpressure, retries, faults and fences
+    random_enable    = 1'b1;
+    ready_pct        = 70;
+    retry_pct        = 10;
+    fault_pct        = 5;
+    delay_min        = 4;
+    delay_max        = 25;
+    fence_pct        = 8;
+    target_fence_pct = 3;
+    bad_address_pct  = 3;
+    for (longint step = 0; step < RANDOM_RUN; step++) begin
+      @(negedge clk);
+      if (step == RANDOM_RUN / 4) cfg.hw_ad_enable = 1'b0;
+      if (step == RANDOM_RUN / 2) cfg.hw_ad_enable = 1'b1;
+      if (step % 10000 == 5000) begin
+        reset_dut(2);
+      end
+    end
+
+    // replacement with more pages than entries
+    bulk_enable = 1'b1;
+    fence_pct   = 2;
+    repeat (30000) @(negedge clk);
+
+    // quiesce
+    random_enable    = 1'b0;
+    target_fence_pct = 0;
+    set_quiet_slices();
+    wait_idle(2000);
+
+    // reset again, then a request in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    directed_q.push_back(request_to(0, 0, ACCESS_LOAD, PRIV_S));
+    rst_n = 1'b1;
+    wait_idle(100);
+
+    $display("hits %0d (longest run %0d), misses %0d, joins %0d, retries %0d, page faults %0d",
+             cover_hit, cover_hit_run_max, cover_miss, cover_join, cover_retry, cover_fault_hit);
+    $display("guest A/D faults %0d, miss path answers in a drain cycle %0d", cover_guest_ad,
+             cover_slow_keep);
+    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d, fast path %0d",
+             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_fast);
+    $display("guest faults %0d, page faults %0d, walk faults %0d, slice retries %0d",
+             cover_guest_cpl, cover_page_cpl, cover_result_fault, cover_land_retry);
+    $display("fences %0d %0d %0d %0d %0d %0d %0d, removed %0d, fence on fill %0d",
+             cover_fence_kind[0], cover_fence_kind[1], cover_fence_kind[2], cover_fence_kind[3],
+             cover_fence_kind[4], cover_fence_kind[5], cover_fence_kind[6], cover_fence_removed,
+             cover_fence_fill);
+    $display("address faults %0d, full queue %0d, hits after replacement %0d, first-cycle %0d",
+             cover_address_fault, cover_full, cover_loose_hit, cover_reset_first);
+
+    if (cover_hit_run_max < 20) fail("no run of hits in consecutive cycles");
+    if (cover_fast == 0) fail("plain-miss presentation not checked");
+    if (cover_resend == 0 || cover_land_retry == 0 || cover_result_fault == 0) begin
+      fail("re-send cases not reached");
+    end
+    for (int kind = 0; kind < 7; kind++) begin
+      if (cover_fence_kind[kind] == 0) fail($sformatf("fence kind %0d not issued", kind));
+    end
+    if (cover_fence_removed == 0 || cover_address_fault == 0 || cover_loose_hit == 0) begin
+      fail("fence, address or replacement case not reached");
+    end
+    if (cover_drain_join == 0) fail("join in the drain cycle not reached");
+    if (cover_reset_first < 2) fail("request in the first cycle after reset not reached");
+    $display("RESULT: PASS l1");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+// =============================================================================
+// sst_l1_array.sv : L1 TLB entry array with flash invalidation
+// =============================================================================
+
+module sst_l1_array
+  import sst_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // lookup compare
+    /* verilator lint_off UNUSEDSIGNAL */
+    // table roots are not part of an L1 tag
+    input  logic     [     VPN_W-1:0] lookup_vpn,
+    input  sst_ctx_t                  lookup_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [L1_ENTRIES-1:0] lookup_hit,
+
+    // read of the registered hit
+    input  logic      [L1_ENTRIES-1:0] read_select,
+    output sst_leaf_t                  read_leaf,
+    output logic      [L1_ENTRIES-1:0] array_written,
+
+    // fill
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the L1 keeps no guest-physical page and no table roots
+    input logic                  fill_valid,
+    input logic      [VPN_W-1:0] fill_vpn,
+    input sst_ctx_t              fill_ctx,
+    input sst_leaf_t             fill_leaf,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // flash invalidation
+    input logic       inval_valid,
+    input sst_fence_t inval
+);
+
+  localparam int unsigned INDEX_W = $clog2(L1_ENTRIES);
+
+  // ---------------------------------------------------------------------------
+  // Entry storage
+  // ---------------------------------------------------------------------------
+  logic       [L1_ENTRIES-1:0] valid_q;
+  logic       [     VPN_W-1:0] vpn_q           [L1_ENTRIES];
+  logic                        virt_q          [L1_ENTRIES];
+  sst_mode_e                   s1_mode_q       [L1_ENTRIES];
+  sst_mode_e                   g_mode_q        [L1_ENTRIES];
+  logic       [    VMID_W-1:0] vmid_q          [L1_ENTRIES];
+  logic       [    ASID_W-1:0] asid_q          [L1_ENTRIES];
+  sst_level_e                  level_q         [L1_ENTRIES];
+  sst_level_e                  s1_level_q      [L1_ENTRIES];
+  logic       [     PPN_W-1:0] ppn_q           [L1_ENTRIES];
+  sst_perm_t                   s1_perm_q       [L1_ENTRIES];
+  sst_perm_t                   g_perm_q        [L1_ENTRIES];
+
+  logic       [L1_ENTRIES-1:0] written_q;
+  logic       [   INDEX_W-1:0] evict_pointer_q;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // VPN bits that take part in a compare at a page size
+  function automatic logic [VPN_W-1:0] page_mask(sst_level_e level);
+    return {VPN_W{1'b1}} << (LEVEL_BITS * {30'b0, level});
+  endfunction
+
+  function automatic logic vpn_covers(logic [VPN_W-1:0] entry_vpn, logic [VPN_W-1:0] vpn,
+                                      sst_level_e level);
+    return ((entry_vpn ^ vpn) & page_mask(level)) == '0;
+  endfunction
+
+  function automatic logic fence_hits(sst_fence_t fence, logic virt, logic [VMID_W-1:0] vmid,
+                                      logic [ASID_W-1:0] asid, logic is_global,
+                                      logic [VPN_W-1:0] vpn, sst_level_e s1_level);
+    logic scope;
+    logic asid_hit;
+    logic va_hit;
+    scope    = fence.virt ? (virt && vmid == fence.vmid) : !virt;
+    asid_hit = (asid == fence.asid) && !is_global;
+    va_hit   = vpn_covers(vpn, fence.addr[VPN_W+OFFSET_W-1:OFFSET_W], s1_level);
+    case (fence.kind)
+      FENCE_VS_VA_ASID: return scope && asid_hit && va_hit;
+      FENCE_VS_ASID:    return scope && asid_hit;
+      FENCE_VS_VA:      return scope && va_hit;
+      FENCE_VS_ALL:     return scope;
+      FENCE_G_GPA:      return virt && (fence.all_vmids || vmid == fence.vmid);
+      FENCE_G_VMID:     return virt && vmid == fence.vmid;
+      FENCE_G_ALL:      return virt;
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      lookup_hit[entry] = valid_q[entry] && vpn_covers(vpn_q[entry], lookup_vpn, level_q[entry]) &&
+          virt_q[entry] == lookup_ctx.virt && s1_mode_q[entry] == lookup_ctx.s1_mode &&
+          g_mode_q[entry] == lookup_ctx.g_mode && vmid_q[entry] == lookup_ctx.vmid &&
+          (asid_q[entry] == lookup_ctx.asid || s1_perm_q[entry].g);
+    end
+  end
+
+  // one-hot read select to index
+  logic [INDEX_W-1:0] read_index;
+
+  always_comb begin
+    read_index = '0;
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      if (read_select[entry]) read_index = read_index | INDEX_W'(entry);
+    end
+  end
+
+  always_comb begin
+    read_leaf          = '0;
+    read_leaf.ppn      = ppn_q[read_index];
+    read_leaf.level    = level_q[read_index];
+    read_leaf.s1_level = s1_level_q[read_index];
+    read_leaf.s1_perm  = s1_perm_q[read_index];
+    read_leaf.g_perm   = g_perm_q[read_index];
+  end
+
+  assign array_written = written_q;
+
+  // ---------------------------------------------------------------------------
+  // Fill placement
+  // ---------------------------------------------------------------------------
+  // A fill clears every entry that one lookup could hit together with it, so
+  // the array never holds two matches for one address.
+  logic [L1_ENTRIES-1:0] fill_overlap;
+  logic [L1_ENTRIES-1:0] fill_victim;
+  logic [L1_ENTRIES-1:0] inval_hit;
+  logic                  fill_fenced;
+  logic                  fill_evicts;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      fill_overlap[entry] = valid_q[entry] && vpn_covers(vpn_q[entry], fill_vpn, level_q[entry]) &&
+          vpn_covers(vpn_q[entry], fill_vpn, fill_leaf.level) && virt_q[entry] == fill_ctx.virt &&
+          s1_mode_q[entry] == fill_ctx.s1_mode && g_mode_q[entry] == fill_ctx.g_mode &&
+          vmid_q[entry] == fill_ctx.vmid &&
+          (asid_q[entry] == fill_ctx.asid || s1_perm_q[entry].g || fill_leaf.s1_perm.g);
+      inval_hit[entry] = inval_valid && fence_hits(
+        inval,
+        virt_q[entry],
+        vmid_q[entry],
+        asid_q[entry],
+        s1_perm_q[entry].g,
+        vpn_q[entry],
+        s1_level_q[entry]
+      );
+    end
+  end
+
+  assign fill_fenced = inval_valid && fence_hits(
+      inval,
+      fill_ctx.virt,
+      fill_ctx.vmid,
+      fill_ctx.asid,
+      fill_leaf.s1_perm.g,
+      fill_vpn,
+      fill_leaf.s1_level
+  );
+
+  // overlapping entry first, then a free one, then the eviction pointer
+  always_comb begin
+    fill_victim = '0;
+    fill_evicts = 1'b0;
+    if (|fill_overlap) begin
+      fill_victim = fill_overlap & ~(fill_overlap - 1'b1);
+    end else if (!(&valid_q)) begin
+      fill_victim = ~valid_q & ~(~valid_q - 1'b1);
+    end else begin
+      fill_victim[evict_pointer_q] = 1'b1;
+      fill_evicts = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid bits and eviction pointer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q         <= '0;
+      written_q       <= '0;
+      evict_pointer_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+        if (fill_valid && fill_victim[entry]) begin
+          valid_q[entry] <= !fill_fenced;
+        end else if (inval_hit[entry] || (fill_valid && fill_overlap[entry])) begin
+          valid_q[entry] <= 1'b0;
+        end
+      end
+      written_q <= fill_valid ? fill_victim : '0;
+      if (fill_valid && fill_evicts) begin
+        evict_pointer_q <= (evict_pointer_q == INDEX_W'(L1_ENTRIES - 1)) ? '0
+                                                                         : evict_pointer_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry payload
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      if (fill_valid && fill_victim[entry]) begin
+        vpn_q[entry]      <= fill_vpn;
+        virt_q[entry]     <= fill_ctx.virt;
+        s1_mode_q[entry]  <= fill_ctx.s1_mode;
+        g_mode_q[entry]   <= fill_ctx.g_mode;
+        vmid_q[entry]     <= fill_ctx.vmid;
+        asid_q[entry]     <= fill_ctx.asid;
+        level_q[entry]    <= fill_leaf.level;
+        s1_level_q[entry] <= fill_leaf.s1_level;
+        ppn_q[entry]      <= fill_leaf.ppn;
+        s1_perm_q[entry]  <= fill_leaf.s1_perm;
+        g_perm_q[entry]   <= fill_leaf.g_perm;
+      end
+    end
+  end
+
+endmodule

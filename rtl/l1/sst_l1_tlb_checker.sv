@@ -1,0 +1,184 @@
+// =============================================================================
+// sst_l1_tlb_checker.sv : L1 TLB handshake and invariant assertions
+// =============================================================================
+
+// The reset is sampled by assertions as well as used as a flop reset, which is
+// harmless in a checker.
+/* verilator lint_off SYNCASYNCNET */
+module sst_l1_tlb_checker
+  import sst_pkg::*;
+#(
+    parameter int unsigned L1_ID    = 0,
+    parameter int unsigned N_SLICES = 4
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             core_l1_req_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // fields read only inside assertions
+    input sst_lookup_req_t                  core_l1_req,
+    input logic                             l1_core_req_ready,
+    input logic                             l1_core_rsp_valid,
+    input sst_lookup_rsp_t                  l1_core_rsp,
+    input logic                             l1_core_cpl_valid,
+    input sst_completion_t                  l1_core_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [  N_SLICES-1:0] l1_xbar_req_valid,
+    input sst_l2_req_t     [  N_SLICES-1:0] l1_xbar_req,
+    input logic            [  N_SLICES-1:0] xbar_l1_req_ready,
+    input logic            [   L1_MISS-1:0] xbar_l1_land_valid,
+    input logic            [L1_ENTRIES-1:0] lookup_hit,
+    input logic                             stage1_valid,
+    input logic            [   L1_MISS-1:0] stage1_match,
+    input logic                             stage2_valid,
+    input logic            [   L1_MISS-1:0] stage2_dest
+);
+
+  logic lookup_accept;
+
+  assign lookup_accept = core_l1_req_valid && l1_core_req_ready;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !l1_core_req_ready);
+  a_ready_low_on_release :
+  assert property (@(posedge clk) $rose(rst_n) |-> !l1_core_req_ready);
+
+  // ---------------------------------------------------------------------------
+  // Hit channel
+  // ---------------------------------------------------------------------------
+  a_response_follows_request :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lookup_accept |=> l1_core_rsp_valid && l1_core_rsp.tag == $past(
+      core_l1_req.tag
+  ));
+
+  a_no_response_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_accept |=> !l1_core_rsp_valid);
+
+  a_single_array_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_accept |-> $onehot0(lookup_hit));
+
+  if (L1_ID % 2 == 0) begin : g_instruction
+    a_fetch_only :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      lookup_accept |-> core_l1_req.attr.access == ACCESS_FETCH);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Miss queue
+  // ---------------------------------------------------------------------------
+  a_single_queue_match :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_valid |-> $onehot0(stage1_match));
+
+  a_slow_miss_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_valid |-> $onehot(stage2_dest));
+
+  a_completion_has_tags :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    l1_core_cpl_valid |-> l1_core_cpl.tags != '0);
+
+  // every MISS tag completes exactly once
+  logic [N_TAGS-1:0] tag_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_pending_q <= '0;
+    end else begin
+      logic [N_TAGS-1:0] pending;
+      pending = tag_pending_q;
+      if (lookup_accept) begin
+        a_tag_free_on_request :
+        assert (!pending[core_l1_req.tag])
+        else $error("tag %0d reused while its miss is outstanding", core_l1_req.tag);
+      end
+      if (l1_core_rsp_valid && l1_core_rsp.status == LOOKUP_MISS) begin
+        pending[l1_core_rsp.tag] = 1'b1;
+      end
+      if (l1_core_cpl_valid) begin
+        a_completion_pending :
+        assert ((l1_core_cpl.tags & ~pending) == '0)
+        else $error("completion of tags %h not outstanding", l1_core_cpl.tags & ~pending);
+        pending = pending & ~l1_core_cpl.tags;
+      end
+      tag_pending_q <= pending;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slice request ports
+  // ---------------------------------------------------------------------------
+  for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_port
+    a_valid_held :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      l1_xbar_req_valid[slice] && !xbar_l1_req_ready[slice] |=> l1_xbar_req_valid[slice]);
+
+    a_payload_stable :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      l1_xbar_req_valid[slice] && !xbar_l1_req_ready[slice] |=> $stable(
+        l1_xbar_req[slice]
+    ));
+
+    a_request_of_this_l1 :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      l1_xbar_req_valid[slice] |-> l1_xbar_req[slice].l1 == L1_ID_W'(L1_ID));
+  end
+
+  // one landing per request sent
+  logic [L1_MISS-1:0] entry_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_sent_q <= '0;
+    end else begin
+      logic [L1_MISS-1:0] sent;
+      sent = entry_sent_q;
+      a_landing_expected :
+      assert ((xbar_l1_land_valid & ~sent) == '0)
+      else $error("landing %b without a request", xbar_l1_land_valid & ~sent);
+      sent = sent & ~xbar_l1_land_valid;
+      for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+        if (l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice]) begin
+          a_entry_sent_once :
+          assert (!entry_sent_q[l1_xbar_req[slice].entry])
+          else $error("entry %0d sent twice", l1_xbar_req[slice].entry);
+          sent[l1_xbar_req[slice].entry] = 1'b1;
+        end
+      end
+      entry_sent_q <= sent;
+    end
+  end
+
+endmodule
+
+bind sst_l1_tlb sst_l1_tlb_checker #(
+    .L1_ID   (L1_ID),
+    .N_SLICES(N_SLICES)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .core_l1_req_valid (core_l1_req_valid),
+    .core_l1_req       (core_l1_req),
+    .l1_core_req_ready (l1_core_req_ready),
+    .l1_core_rsp_valid (l1_core_rsp_valid),
+    .l1_core_rsp       (l1_core_rsp),
+    .l1_core_cpl_valid (l1_core_cpl_valid),
+    .l1_core_cpl       (l1_core_cpl),
+    .l1_xbar_req_valid (l1_xbar_req_valid),
+    .l1_xbar_req       (l1_xbar_req),
+    .xbar_l1_req_ready (xbar_l1_req_ready),
+    .xbar_l1_land_valid(xbar_l1_land_valid),
+    .lookup_hit        (lookup_hit),
+    .stage1_valid      (stage1_valid_q),
+    .stage1_match      (u_miss_queue.stage1_match),
+    .stage2_valid      (u_miss_queue.stage2_valid_q),
+    .stage2_dest       (u_miss_queue.stage2_dest)
+);
