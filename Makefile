@@ -49,12 +49,12 @@ lint-verilator-small:
 	@$(PASS)
 
 lint-slang-default:
-	$(SLANG) -q --error-limit=50 -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
+	$(SLANG) -q --error-limit=50 -Weverything -Werror -Wno-unused -Wno-implicit-conv \
 	  -f $(RTL_F) -f $(CHECKERS_F) --top sst_top $(SLANG_DEFAULT)
 	@$(PASS)
 
 lint-slang-small:
-	$(SLANG) -q --error-limit=50 -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
+	$(SLANG) -q --error-limit=50 -Weverything -Werror -Wno-unused -Wno-implicit-conv \
 	  -f $(RTL_F) -f $(CHECKERS_F) --top sst_top $(SLANG_SMALL)
 	@$(PASS)
 
@@ -96,7 +96,7 @@ test: $(UNIT_CHECKS) $(TOP_CHECKS)
 # The table holds deliberate test bugs. A unit's rows join CI once its own
 # tests pass.
 MUTANT_UNITS    := $(shell awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/table.tsv | sort -u)
-MUTANT_UNITS_CI := l2 xbar axi
+MUTANT_UNITS_CI := l1 l2 xbar axi
 MUTANT_CHECKS   := $(addprefix mutants-,$(MUTANT_UNITS_CI))
 
 mutants: $(addprefix mutants-,$(MUTANT_UNITS))

@@ -537,8 +537,302 @@ fence covered, and no covered entry remains in any L1, slice or walk cache.
 A fence is complete only after every overlapping walk has acknowledged it, so
 a walk that may be covered makes no A or D write after the acknowledgment.
 
-Fence arbitration for ring slots is in order of request arrival, and round
-robin among fences that arrive in the same cycle.
+Design
+------
+
+The shootdown ring links every L1-pair node, every slice node and the walker-pool
+node. A message advances one register stage every cycle, two nodes to a stage, and
+the ring never stalls. A message carries the invalidation type and operands, the
+issuer and the destination core set. It is injected at the issuer's L1-pair node,
+visits every other node once and is removed when it returns home, which frees its
+ring slot.
+
+Every node processes a message when it arrives and then reports done for that
+issuer. The controller acknowledges the issuer once every node is done and the
+message is home, and then broadcasts a retire for the issuer to every node. The
+issuer's fence port takes a new fence only after the retire.
+
+Translation results are checked against invalidations when they come back, never
+when requests are sent. Every node keeps a descriptor of each invalidation that has
+reached it, and every request records the node's invalidation epoch when it is sent.
+A result is dropped if any covering invalidation was active at the node at any time
+between the send and the result check. A dropped request is re-sent after its own
+response has arrived and the covering invalidations have retired.
+
+Messages and node actions
+-------------------------
+
+The node action for each message type is given below. A slice finishes a VM-scoped
+type in one cycle by its VM tags, an address type with one duplicate-tag read and a
+by-ASID type with the shared sweep.
+
+==================  ==========================  ==========================  =========================
+Type                L1-pair node                Slice node                  Walker-pool node
+==================  ==========================  ==========================  =========================
+VA and ASID         flash by VA and ASID        one duplicate-tag read      mark walks of the ASID
+ASID                flash by ASID               sweep                       mark walks, clear VS cache of the ASID
+VA, all ASIDs       flash by VA                 one duplicate-tag read      mark walks of the context
+All VS-stage        flash by context            VM-tag flash                mark walks, clear VS cache of the context
+GPA and VMID        flash by VMID               VM-tag flash                mark walks, clear guest page-table cache by GPA
+VMID                flash by VMID               VM-tag flash                mark walks, clear G-stage caches of the VMID
+All G-stage         flash virtualized entries   VM-tag flash                mark walks, clear G-stage caches
+==================  ==========================  ==========================  =========================
+
+An L1-pair node acts only when its core is in the destination set. Slices and the
+walker pool act on every message. The walker pool marks every walk in progress that
+the message may cover, because the leaf size of a walk is not known until its leaf
+is read.
+
+Slot admission and the acknowledgment bound
+-------------------------------------------
+
+The ring holds four messages. The controller grants slots in order of request
+arrival. Requests that arrive in the same cycle are granted round robin among
+themselves. With this rule a request waits only for requests that arrived before
+it, and each issuer has one shootdown in flight, so at most 15 requests are ahead of
+any request and it is admitted in the fourth wave at the latest. Plain round robin
+over issuers lets an issuer that has finished and fenced again overtake a waiting
+request, which then takes a fifth wave (about 73 cycles).
+
+The worst case for an address fence with all sixteen cores fencing in the same cycle
+is built up in the table below. A wave holds its slots for the injection, the lap of
+11 cycles and the removal. The address lookup at the last slice includes one cycle
+of waiting behind a sweep read.
+
+=====================================================  ========
+Step                                                   Cycles
+=====================================================  ========
+Fence request to the L1-pair node and slot request     1
+Slot grant                                             1
+Three earlier waves, 13 cycles each                    39
+Injection into the next empty stage                    1
+Lap                                                    11
+Address lookup at the last slice                       3
+Done collection and acknowledgment                     2
+**Total**                                              **58**
+=====================================================  ========
+
+The total is within the 64-cycle bound. It is computed from the step costs above and
+must be measured on the ring RTL with eight walks in flight and all cores missing.
+
+Result checking
+---------------
+
+Epochs and descriptors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every request holder keeps the request epoch. The holders and their results are
+listed below.
+
+=================================  ======================  ==================================
+Holder                             Request                 Result checked
+=================================  ======================  ==================================
+L1 miss entry                      L2 request              landing register drain
+Slice MSHR                         walk request            walk result at the MSHR
+Walk context                       G-stage table read      insert into a walk cache
+=================================  ======================  ==================================
+
+A descriptor is held from its arrival at the node until it has retired and every
+request sent before the retirement has returned. A result is dropped when a covering
+descriptor was active at the node at the send, arrived after the send, or arrives in
+the cycle of the check. An invalidation that arrives in the cycle a request is sent
+counts for that request. A node that runs out of descriptor storage treats every
+request older than the descriptor it drops as covered.
+
+Coverage test
+~~~~~~~~~~~~~
+
+The coverage test uses the first-stage leaf size carried in the result and in every
+L1 entry, together with the ASID, VMID and global bit of the result. The combined
+size is not used, because a fence by address must remove every translation derived
+from the first-stage leaf that maps the address. A GPA invalidation covers every
+result of its VMID. Entries are also tagged by the first-stage mode and root and the
+G-stage mode and root, which the L2 slice keeps in its context table as
+{virt, vmid, g_mode, g_root, s1_mode, s1_root}.
+
+Re-send
+~~~~~~~
+
+A request whose result is dropped is re-sent after its own response has arrived and
+every invalidation that covered it has retired. An MSHR re-dispatches a dropped walk
+under the same rule. A request therefore never has two responses in flight, and an
+MSHR never holds one waiter twice.
+
+Walker pool
+-----------
+
+When a message reaches the walker-pool node, every walk that it may cover is marked
+before the node reports done. A marked walk starts no further A/D write and returns
+its result as dropped. An exclusive A/D write that was already issued when the walk
+was marked is left to the exclusive monitor, which fails it if the PTE was written
+after the exclusive read. No A/D write is therefore issued after the acknowledgment
+by a walk that a covering invalidation marked, and a freed page-table page is never
+written.
+
+A walk whose A/D exclusive fails up to the retry limit returns rewalk and the MSHR
+re-dispatches it. It is not a fault. A marked walk that reaches the limit returns as
+dropped instead, so the MSHR waits for the retire before the re-dispatch.
+
+A walk-cache insert is a result of the walk context's table read. It is dropped if a
+covering invalidation was active at the walker-pool node since the read was issued.
+
+Slice pipeline rules
+--------------------
+
+The slice rules that the pipeline model depends on are listed below.
+
+==  ===============================================================================
+No  Rule
+==  ===============================================================================
+1   The valid flops are read in the array-read cycle and registered with the array
+    data. The compare stage uses the registered valid bit and the current one.
+2   A lookup hit on an entry that an active invalidation covers is answered as a miss.
+3   A walk result that reaches the MSHR in the cycle an invalidation arrives is
+    checked against that invalidation.
+4   A valid clear and a fill to the same entry in one cycle leave the entry invalid.
+5   The slice reports done only after the valid clear of its lookup or its last
+    sweep read has been applied.
+6   The L1 flash on arrival acts on the array as it was before the edge. A landing
+    register drained in the arrival cycle is checked against the arriving message.
+==  ===============================================================================
+
+Decisions
+---------
+
+The decisions taken while the models were written are listed below.
+
+==  ===============================================================================
+No  Decision
+==  ===============================================================================
+1   The acknowledgment waits for every done flag and for the message to return home.
+    This costs at most one cycle and keeps a message of a retired issuer off the ring.
+2   The request epoch counts descriptors active at the send, not only those that
+    arrive later, and descriptors are kept past retirement as in section 4.1.
+3   An invalidation arriving in the cycle of a send, a result check, a slice fill or
+    an L1 drain counts for that request or result.
+4   The walker pool marks every walk in progress of the covered ASID or VMID, not
+    only those whose leaf is known to be covered.
+5   Rule 2 of section 6 and the wait for the retire before a re-send are kept to
+    avoid repeated drops. The message model passes without either of them, so
+    safety does not depend on them.
+6   Rule 4 of section 6 is kept although the pipeline model passes without it,
+    because rule 3 already drops every covered fill in that cycle.
+7   The compare stage uses both valid bits (rule 1 of section 6). The registered bit
+    is required. The current bit only avoids a hit on an entry cleared one cycle
+    after its read, and the pipeline model passes without it.
+==  ===============================================================================
+
+Model checks
+------------
+
+Models
+~~~~~~
+
+The protocol is checked by two Murphi models with rumur, run by ``make model``. A run
+fails on an error, on a deadlock or when it does not finish in five minutes. The
+checks and the results of the current models are given below, on eight threads.
+
+==================  ===============================================  ==========  ========
+Model               Checks                                           States      Time
+==================  ===============================================  ==========  ========
+sst_ring_messages   no installed entry, core response or A/D write   5,495,242   73 s
+                    reflects a PTE covered by an acknowledged
+                    fence, one response per request, no
+                    unexpected message, no deadlock
+sst_slice_pipeline  no slice or L1 entry reflects a PTE covered by   589,389     28 s
+                    an acknowledged fence, one response per
+                    request, no deadlock
+==================  ===============================================  ==========  ========
+
+Staleness is tracked by a ghost mark. One OS write per trace is followed, chosen when
+it is made, and every copy that reflects the old PTE is marked stale, a read in
+flight included. The marks become dead when the fence is acknowledged. A dead copy
+must never be installed, answered or used for an A/D write.
+
+Message model
+~~~~~~~~~~~~~
+
+The message model has two issuers with their L1 nodes, two slices and the walker
+pool node. Each core has one lookup outstanding, each L1 one miss entry, each slice
+one MSHR and one L2 entry, and the pool one walk context and one guest page-table
+cache entry. The two pages share one first-stage superpage leaf and have separate
+4 KiB G-stage leaves, and each page is served by its own slice. The OS either writes
+the first-stage leaf and fences by the address of page 0, or remaps the guest
+page-table page and fences by GPA. Walks hit or miss the guest page-table cache, the
+leaf read may return late, and the A/D write is issued or not when the walk is
+marked.
+
+The message model leaves out:
+
+- more than one slot (one is used, so two messages are never on the ring together,
+  while admission still collides),
+- the ring order (messages may overtake, which is a superset of the hardware),
+- the VS-stage and G-stage non-leaf caches, the context table and domains,
+- the ASID, VA-for-all-ASIDs, all-VS-stage, VMID and all-G-stage types,
+- L1 merging, full MSHRs and the retry response,
+- exclusive failures, the retry limit and rewalk,
+- descriptor storage overflow,
+- a 4 KiB first-stage leaf (the constant ``S1_SUPER`` selects it, but the default
+  run uses the superpage because it covers more results).
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model is one slice clocked cycle by cycle, with two sets of one way,
+three pages of which two share a set, duplicate tags, valid flops, the three-stage
+lookup, one MSHR, the address lookup and the by-ASID sweep at one read every second
+cycle. Two requesters each have one miss, a landing register and a one-entry L1.
+Each cycle takes a lookup, the last PTE of the walk, the arrival of the fence at the
+slice and at the L1 nodes, and an OS write with its fence, in any combination.
+
+The pipeline model leaves out:
+
+- more than one fence at a time, so a sweep is never joined in progress and an
+  address lookup never waits behind a sweep read,
+- the superpage array, replacement, the VM table and the VM-scoped flash,
+- the walker, which is a walk that returns after any number of cycles,
+- drain delay in the L1, whose landing register drains in the next cycle.
+
+Counterexamples and directed tests
+----------------------------------
+
+Each counterexample that the models produced is a directed test of the ring RTL.
+The rule removed to produce it is listed with the test below.
+
+====================================  ===================================================
+Test                                  Case
+====================================  ===================================================
+ring_miss_sent_behind_fence           A miss is sent after the fence has passed its L1
+                                      node and answered from a slice the fence has not
+                                      reached. It drains after the retire. Fails when
+                                      only descriptors arriving after the send count.
+ring_walk_result_after_retire         A walk that hit the guest page-table cache returns
+                                      its slow leaf read after the retire. Fails when
+                                      descriptors are deleted at the retire.
+ring_ad_write_after_ack               A walk that the fence passed issues its A/D write
+                                      after the acknowledgment. Fails without marking.
+ring_superpage_va_fence_other_page    A fence by one address of a first-stage superpage
+                                      leaves the other page in a slice. Fails when the
+                                      combined size is used.
+ring_walk_cache_insert_race           A G-stage read in flight when the GPA fence passes
+                                      the pool is inserted into the walk cache. Fails
+                                      when inserts are not checked.
+ring_slice_done_after_clear           The slice reports done before its valid clear.
+l1_miss_sent_in_arrival_cycle         A miss sent in the cycle the fence reaches the L1
+                                      installs a stale entry. Fails when the epoch at
+                                      the send misses a same-cycle arrival.
+slice_walk_result_in_arrival_cycle    The last PTE of a walk reaches the MSHR in the
+                                      cycle the fence reaches the slice, and the fill
+                                      replaces a page the duplicate-tag read sees.
+l1_drain_in_arrival_cycle             A landing register drains in the cycle the fence
+                                      reaches the L1 and escapes the flash.
+slice_fill_in_read_cycle              A fill writes the set in its read cycle, and the
+                                      compare uses the new valid bit with old data.
+====================================  ===================================================
+
+Each model was also run with a planted protocol bug to show that its checker fails:
+the message model without walk marking and the pipeline model without the same-cycle
+walk-result check. Both reported an error.
 
 Register block
 ==============

@@ -387,7 +387,8 @@ package sst_pkg;
     case (attr.access)
       ACCESS_LOAD:  s1_ok = leaf.s1_perm.r || (attr.s1_mxr && leaf.s1_perm.x);
       ACCESS_STORE: s1_ok = leaf.s1_perm.w;
-      default:      s1_ok = leaf.s1_perm.x;
+      ACCESS_FETCH: s1_ok = leaf.s1_perm.x;
+      default:      s1_ok = 1'b0;
     endcase
     s1_ok = (s1_ok && s1_user_ok) || (ctx.s1_mode == MODE_BARE);
 
@@ -395,7 +396,8 @@ package sst_pkg;
     case (attr.access)
       ACCESS_LOAD:  g_ok = leaf.g_perm.r || (attr.g_mxr && leaf.g_perm.x);
       ACCESS_STORE: g_ok = leaf.g_perm.w;
-      default:      g_ok = leaf.g_perm.x;
+      ACCESS_FETCH: g_ok = leaf.g_perm.x;
+      default:      g_ok = 1'b0;
     endcase
     g_ok = (g_ok && leaf.g_perm.u) || !ctx.virt || (ctx.g_mode == MODE_BARE);
 

@@ -225,7 +225,7 @@ module sst_top
       .slice_pool_walk_valid   (slice_pool_walk_valid[slice]),
       .slice_pool_walk         (slice_pool_walk[slice]),
       .pool_slice_walk_ready   (pool_slice_walk_ready[slice]),
-      .pool_slice_rsp_valid    (pool_slice_rsp_valid && (pool_slice_rsp.slice == SLICE_ID_W'(slice))),
+      .pool_slice_rsp_valid    (pool_slice_rsp_valid && (pool_slice_rsp.slice == SLICE_ID_W'(unsigned'(slice)))),
       .pool_slice_rsp          (pool_slice_rsp)
     );
   end
