@@ -14,4 +14,8 @@ rtl/axi/sst_axi_port.sv
 rtl/l1/sst_l1_array.sv
 rtl/l1/sst_l1_miss_queue.sv
 rtl/l1/sst_l1_tlb.sv
+rtl/walker/sst_walk_pkg.sv
+rtl/walker/sst_walk_context.sv
+rtl/walker/sst_walk_step.sv
+rtl/walker/sst_walker_pool.sv
 rtl/top/sst_top.sv

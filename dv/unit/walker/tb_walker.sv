@@ -1,0 +1,1143 @@
+// =============================================================================
+// tb_walker.sv : walker pool unit testbench
+// =============================================================================
+
+module tb_walker
+  import sst_pkg::*;
+  import tb_walker_model_pkg::*;
+#(
+  parameter int unsigned N_SLICES  = 4,
+  parameter int unsigned N_WALKERS = 8
+);
+
+  localparam int TIMEOUT = 20000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                         clk;
+  logic                         rst_n;
+  sst_cfg_t                     cfg;
+  logic          [N_SLICES-1:0] slice_pool_walk_valid;
+  sst_walk_req_t [N_SLICES-1:0] slice_pool_walk;
+  logic          [N_SLICES-1:0] pool_slice_walk_ready;
+  logic                         pool_slice_rsp_valid;
+  sst_walk_rsp_t                pool_slice_rsp;
+  logic                         pool_axi_req_valid;
+  sst_mem_req_t                 pool_axi_req;
+  logic                         axi_pool_req_ready;
+  logic                         axi_pool_rd_valid;
+  sst_mem_rd_rsp_t              axi_pool_rd;
+  logic                         axi_pool_wr_valid;
+  sst_mem_wr_rsp_t              axi_pool_wr;
+
+  sst_walker_pool #(
+    .N_SLICES  (N_SLICES),
+    .N_WALKERS (N_WALKERS)
+  ) u_dut (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg                   (cfg),
+    .slice_pool_walk_valid (slice_pool_walk_valid),
+    .slice_pool_walk       (slice_pool_walk),
+    .pool_slice_walk_ready (pool_slice_walk_ready),
+    .pool_slice_rsp_valid  (pool_slice_rsp_valid),
+    .pool_slice_rsp        (pool_slice_rsp),
+    .pool_axi_req_valid    (pool_axi_req_valid),
+    .pool_axi_req          (pool_axi_req),
+    .axi_pool_req_ready    (axi_pool_req_ready),
+    .axi_pool_rd_valid     (axi_pool_rd_valid),
+    .axi_pool_rd           (axi_pool_rd),
+    .axi_pool_wr_valid     (axi_pool_wr_valid),
+    .axi_pool_wr           (axi_pool_wr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  tb_memory  mem     = new();
+  pt_builder builder = new(mem, 64'h1000_0000, 64'h4000_0000);
+  walk_model model   = new(mem);
+
+  longint unsigned cycle;
+  int              ready_percent = 100;
+  int              latency_max   = 1;
+  int              checked       = 0;
+  int              rewalks       = 0;
+  int              fault_count[4];
+  int              nested_ok     = 0;
+  int              excl_fails    = 0;
+  int              op_count[3];
+  bit              exact_mode    = 1'b1;
+  pte_t            mutate_on_excl[addr_t];
+
+  class walk_item;
+    sst_walk_req_t req;
+    model_out_t    pre;
+    pte_t          overlay[addr_t];
+    ad_update_t    updates[$];
+    model_out_t    got;
+    bit            done;
+  endclass
+
+  walk_item send_queue[N_SLICES][$];
+  walk_item outstanding[N_SLICES][N_MSHR];
+  int       outstanding_count;
+  ad_update_t all_updates[$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Memory responder
+  // ---------------------------------------------------------------------------
+  // Requests wait a random latency and complete in random order, one read
+  // and one write response per cycle. The exclusive monitor is per walker,
+  // and a competing writer rewrites a PTE right after an exclusive read of it
+  // as many times as mem.competing says.
+  typedef struct {
+    sst_mem_req_t    req;
+    longint unsigned due;
+  } mem_pending_t;
+
+  mem_pending_t pending[$];
+  bit           monitor_valid[N_WALKERS];
+  addr_t        monitor_addr[N_WALKERS];
+
+  function automatic void break_monitors(addr_t addr);
+    for (int walker = 0; walker < N_WALKERS; walker++) begin
+      if (monitor_valid[walker] && (monitor_addr[walker] >> 3) == (addr >> 3)) monitor_valid[walker] = 0;
+    end
+  endfunction
+
+  function automatic int pick_due(bit want_write);
+    int candidates[$];
+    foreach (pending[index]) begin
+      if (pending[index].due <= cycle && ((pending[index].req.op == MEM_WRITE_EXCL) == want_write)) begin
+        candidates.push_back(index);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending.delete();
+      foreach (monitor_valid[walker]) monitor_valid[walker] = 0;
+      axi_pool_req_ready <= 1'b0;
+      axi_pool_rd_valid  <= 1'b0;
+      axi_pool_wr_valid  <= 1'b0;
+      axi_pool_rd        <= '0;
+      axi_pool_wr        <= '0;
+    end else begin
+      int index;
+
+      // accept
+      if (pool_axi_req_valid && axi_pool_req_ready) begin
+        op_count[pool_axi_req.op]++;
+        pending.push_back('{req: pool_axi_req, due: cycle + longint'($urandom_range(latency_max, 1))});
+      end
+
+      // read response
+      axi_pool_rd_valid <= 1'b0;
+      index = pick_due(0);
+      if (index >= 0) begin
+        sst_mem_req_t    req;
+        sst_mem_rd_rsp_t rsp;
+        addr_t           addr;
+        req        = pending[index].req;
+        addr       = addr_t'(req.addr);
+        pending.delete(index);
+        rsp.walker = req.walker;
+        rsp.excl   = (req.op == MEM_READ_EXCL);
+        rsp.error  = mem.has_read_error(addr) || (rsp.excl && mem.has_excl_error(addr));
+        if (rsp.excl && mutate_on_excl.exists(addr >> 3)) begin
+          mem.write(addr, mutate_on_excl[addr >> 3]);
+          break_monitors(addr);
+          mutate_on_excl.delete(addr >> 3);
+        end
+        rsp.rdata = rsp.error ? 64'hdead_beef_dead_beef : mem.read(addr);
+        if (rsp.excl && !rsp.error) begin
+          monitor_valid[req.walker] = 1;
+          monitor_addr[req.walker]  = addr;
+          if (mem.competing_fails(addr) > 0) begin
+            mem.competing[addr >> 3]--;
+            mem.write(addr, mem.read(addr));
+            break_monitors(addr);
+          end
+        end
+        axi_pool_rd_valid <= 1'b1;
+        axi_pool_rd       <= rsp;
+      end
+
+      // write response
+      axi_pool_wr_valid <= 1'b0;
+      index = pick_due(1);
+      if (index >= 0) begin
+        sst_mem_req_t    req;
+        sst_mem_wr_rsp_t rsp;
+        addr_t           addr;
+        req        = pending[index].req;
+        addr       = addr_t'(req.addr);
+        pending.delete(index);
+        rsp.walker = req.walker;
+        if (mem.has_write_error(addr)) begin
+          rsp.status = MEM_WR_ERROR;
+        end else if (monitor_valid[req.walker] && (monitor_addr[req.walker] >> 3) == (addr >> 3)) begin
+          mem.write(addr, req.wdata);
+          break_monitors(addr);
+          rsp.status = MEM_WR_DONE;
+        end else begin
+          rsp.status = MEM_WR_EXCL_FAIL;
+          excl_fails++;
+        end
+        monitor_valid[req.walker] = 0;
+        axi_pool_wr_valid <= 1'b1;
+        axi_pool_wr       <= rsp;
+      end
+
+      axi_pool_req_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slice driver and scoreboard
+  // ---------------------------------------------------------------------------
+  function automatic string leaf_text(sst_leaf_t leaf);
+    return $sformatf("ppn=%0h gppn=%0h lvl=%0d s1lvl=%0d glvl=%0d s1=%b g=%b", leaf.ppn, leaf.gppn, leaf.level,
+                     leaf.s1_level, leaf.g_level, leaf.s1_perm, leaf.g_perm);
+  endfunction
+
+  function automatic string out_text(model_out_t out);
+    return $sformatf("rewalk=%0b fault=%s gpa=%0h implicit=%0b %s", out.rewalk, out.fault.name(), out.fault_gpa,
+                     out.fault_implicit, leaf_text(out.leaf));
+  endfunction
+
+  function automatic model_out_t from_rsp(sst_walk_rsp_t rsp);
+    model_out_t out;
+    out.rewalk         = rsp.rewalk;
+    out.fault          = rsp.result.fault;
+    out.fault_gpa      = addr_t'(rsp.result.fault_gpa);
+    out.fault_implicit = rsp.result.fault_implicit;
+    out.leaf           = rsp.result.leaf;
+    return out;
+  endfunction
+
+  // A/D bits of the leaf may lie anywhere between the state at acceptance and
+  // the state at the response, because other walks set them meanwhile.
+  function automatic bit ad_between(sst_perm_t low, sst_perm_t got, sst_perm_t high);
+    return (!low.a || got.a) && (!got.a || high.a) && (!low.d || got.d) && (!got.d || high.d);
+  endfunction
+
+  function automatic void check_result(walk_item item, model_out_t got);
+    model_out_t expect_out;
+    bit         ok;
+    if (exact_mode) begin
+      expect_out = item.pre;
+      ok = (got.rewalk == expect_out.rewalk) && (got.fault == expect_out.fault)
+        && (got.fault_gpa == expect_out.fault_gpa) && (got.fault_implicit == expect_out.fault_implicit)
+        && (got.rewalk || got.fault != FAULT_NONE || got.leaf == expect_out.leaf);
+    end else if (got.rewalk) begin
+      expect_out = item.pre;
+      ok = item.updates.size() > 0 && got.fault == FAULT_NONE;
+    end else begin
+      sst_leaf_t masked_got;
+      sst_leaf_t masked_expect;
+      expect_out = model.walk(item.req, cfg.hw_ad_enable, int'(cfg.ad_retry_limit));
+      masked_got    = got.leaf;
+      masked_expect = expect_out.leaf;
+      masked_got.s1_perm.a    = 0;
+      masked_got.s1_perm.d    = 0;
+      masked_got.g_perm.a     = 0;
+      masked_got.g_perm.d     = 0;
+      masked_expect.s1_perm.a = 0;
+      masked_expect.s1_perm.d = 0;
+      masked_expect.g_perm.a  = 0;
+      masked_expect.g_perm.d  = 0;
+      ok = !expect_out.rewalk && (got.fault == expect_out.fault) && (got.fault_gpa == expect_out.fault_gpa)
+        && (got.fault_implicit == expect_out.fault_implicit)
+        && (got.fault != FAULT_NONE
+            || ((masked_got == masked_expect)
+                && ad_between(item.pre.leaf.s1_perm, got.leaf.s1_perm, expect_out.leaf.s1_perm)
+                && ad_between(item.pre.leaf.g_perm, got.leaf.g_perm, expect_out.leaf.g_perm)));
+    end
+    if (!ok) begin
+      $display("req: vpn=%0h access=%s priv=%0d ctx virt=%0b s1=%s g=%s", item.req.vpn, item.req.attr.access.name(),
+               item.req.attr.priv, item.req.ctx.virt, item.req.ctx.s1_mode.name(), item.req.ctx.g_mode.name());
+      $display("got:    %s", out_text(got));
+      $display("expect: %s", out_text(expect_out));
+      $fatal(1, "walk result mismatch");
+    end
+    checked++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_pool_walk_valid <= '0;
+      slice_pool_walk       <= '0;
+      foreach (outstanding[slice, mshr]) outstanding[slice][mshr] = null;
+      foreach (send_queue[slice]) send_queue[slice].delete();
+      outstanding_count = 0;
+    end else begin
+      // results
+      if (pool_slice_rsp_valid) begin
+        walk_item item;
+        item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
+        if (item == null) $fatal(1, "result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
+                                 pool_slice_rsp.mshr);
+        outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr] = null;
+        outstanding_count--;
+        item.got = from_rsp(pool_slice_rsp);
+        check_result(item, item.got);
+        fault_count[item.got.fault]++;
+        if (item.got.fault == FAULT_NONE && item.req.ctx.virt && item.req.ctx.s1_mode != MODE_BARE
+            && item.req.ctx.g_mode != MODE_BARE) nested_ok++;
+        if (item.got.rewalk) begin
+          rewalks++;
+          if (!exact_mode) send_queue[pool_slice_rsp.slice].push_back(item);
+          else item.done = 1;
+        end else begin
+          item.done = 1;
+        end
+      end
+
+      // acceptance and next request per slice
+      for (int slice = 0; slice < N_SLICES; slice++) begin
+        if (slice_pool_walk_valid[slice] && pool_slice_walk_ready[slice]) begin
+          walk_item item;
+          item = send_queue[slice].pop_front();
+          item.pre     = model.walk(item.req, cfg.hw_ad_enable, int'(cfg.ad_retry_limit));
+          item.overlay = model.overlay;
+          item.updates = model.updates;
+          foreach (model.updates[index]) all_updates.push_back(model.updates[index]);
+          outstanding[slice][slice_pool_walk[slice].mshr] = item;
+          outstanding_count++;
+          slice_pool_walk_valid[slice] <= 1'b0;
+        end else if (!slice_pool_walk_valid[slice] && send_queue[slice].size() > 0) begin
+          int mshr;
+          mshr = -1;
+          for (int candidate = 0; candidate < N_MSHR; candidate++) begin
+            if (outstanding[slice][candidate] == null && mshr < 0) mshr = candidate;
+          end
+          if (mshr >= 0 && $urandom_range(3) != 0) begin
+            sst_walk_req_t req;
+            req                          = send_queue[slice][0].req;
+            req.slice                    = SLICE_ID_W'(slice);
+            req.mshr                     = MSHR_ID_W'(mshr);
+            send_queue[slice][0].req     = req;
+            slice_pool_walk_valid[slice] <= 1'b1;
+            slice_pool_walk[slice]       <= req;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------
+  function automatic int pending_walks();
+    int count;
+    count = outstanding_count + int'($countones(slice_pool_walk_valid));
+    foreach (send_queue[slice]) count += send_queue[slice].size();
+    return count;
+  endfunction
+
+  task automatic wait_idle();
+    int waited;
+    waited = 0;
+    while (pending_walks() > 0 || slice_pool_walk_valid != '0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TIMEOUT) $fatal(1, "walks did not complete: %0d left", pending_walks());
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic walk_item queue_walk(sst_ctx_t ctx, addr_t vpn, sst_access_e access, sst_priv_e priv = PRIV_S,
+                                          bit sum = 0, bit mxr = 0, bit g_mxr = 0, int slice = -1);
+    walk_item item;
+    item                  = new();
+    item.req              = '0;
+    item.req.vpn          = VPN_W'(vpn);
+    item.req.ctx          = ctx;
+    item.req.attr.access  = access;
+    item.req.attr.priv    = priv;
+    item.req.attr.s1_sum  = sum;
+    item.req.attr.s1_mxr  = mxr;
+    item.req.attr.g_mxr   = g_mxr;
+    send_queue[(slice < 0) ? $urandom_range(N_SLICES - 1) : slice].push_back(item);
+    return item;
+  endfunction
+
+  // one walk alone, checked exactly against the model, memory included
+  task automatic run_one(string name, sst_ctx_t ctx, addr_t vpn, sst_access_e access, sst_fault_e want,
+                         output walk_item item, input sst_priv_e priv = PRIV_S, input bit sum = 0,
+                         input bit g_mxr = 0);
+    pte_t prior[addr_t];
+    prior = mem.words;
+    exact_mode = 1;
+    item = queue_walk(ctx, vpn, access, priv, sum, 0, g_mxr);
+    wait_idle();
+    if (!item.done) $fatal(1, "%s: no result", name);
+    if (item.pre.fault != want && !(want == FAULT_NONE && item.pre.rewalk)) begin
+      $fatal(1, "%s: test setup gives %s, wanted %s", name, out_text(item.pre), want.name());
+    end
+    foreach (mem.words[key]) begin
+      pte_t expect_word;
+      expect_word = item.overlay.exists(key) ? item.overlay[key] : (prior.exists(key) ? prior[key] : '0);
+      if (mem.words[key] != expect_word && !mutate_seen(key)) begin
+        $fatal(1, "%s: memory at %0h is %0h, expected %0h", name, key << 3, mem.words[key], expect_word);
+      end
+    end
+    $display("  %-44s %s", name, out_text(item.got));
+  endtask
+
+  addr_t mutated_keys[$];
+
+  function automatic bit mutate_seen(addr_t key);
+    foreach (mutated_keys[index]) if (mutated_keys[index] == key) return 1;
+    return 0;
+  endfunction
+
+  function automatic sst_ctx_t host_ctx(sst_mode_e mode, addr_t root);
+    sst_ctx_t ctx;
+    ctx         = '0;
+    ctx.s1_mode = mode;
+    ctx.asid    = 16'h1;
+    ctx.s1_root = PPN_W'(root >> 12);
+    return ctx;
+  endfunction
+
+  function automatic sst_ctx_t guest_ctx(sst_mode_e s1_mode, addr_t s1_root, sst_mode_e g_mode, addr_t g_root);
+    sst_ctx_t ctx;
+    ctx         = '0;
+    ctx.virt    = 1;
+    ctx.s1_mode = s1_mode;
+    ctx.asid    = 16'h2;
+    ctx.s1_root = PPN_W'(s1_root >> 12);
+    ctx.g_mode  = g_mode;
+    ctx.vmid    = 14'h5;
+    ctx.g_root  = PPN_W'(g_root >> 12);
+    return ctx;
+  endfunction
+
+  // new G-stage root, with the guest table region mapped by one 1 GiB leaf
+  function automatic addr_t new_g_root(sst_mode_e mode, pte_t region_flags);
+    addr_t root;
+    root = builder.host_pages(4, 4);
+    void'(builder.map(0, 1, root >> 12, mode, 64'h4000_0000 >> 12, 2,
+                      make_pte(64'h40_0000_0000 >> 12, region_flags)));
+    return root;
+  endfunction
+
+  // the G leaf PTE address of a guest page, found by the same raw lookup
+  function automatic addr_t g_leaf_addr(addr_t g_root, sst_mode_e mode, addr_t gpa);
+    addr_t table_addr;
+    int    top;
+    top        = levels_of(mode) - 1;
+    table_addr = (g_root >> 12 & ~addr_t'(3)) << 12;
+    for (int level = top; level >= 0; level--) begin
+      addr_t slot;
+      pte_t  pte;
+      slot = table_addr + ((gpa >> (12 + 9 * level)) & ((level == top) ? 'h7ff : 'h1ff)) * 8;
+      pte  = mem.read(slot);
+      if (pte[1] || pte[3] || !pte[0]) return slot;
+      table_addr = pte_ppn(pte) << 12;
+    end
+    return 0;
+  endfunction
+
+  function automatic void use_g(addr_t g_root, sst_mode_e mode);
+    builder.g_root_ppn = g_root >> 12;
+    builder.g_mode     = mode;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed: single stage
+  // ---------------------------------------------------------------------------
+  localparam pte_t LEAF_RWX = V | R | W | X | A | D;
+  localparam pte_t LEAF_R   = V | R | A | D;
+
+  task automatic test_single_stage();
+    addr_t    root39;
+    addr_t    root48;
+    sst_ctx_t ctx39;
+    sst_ctx_t ctx48;
+    walk_item item;
+    addr_t    slot;
+
+    $display("single stage");
+    root39 = builder.host_pages(1);
+    root48 = builder.host_pages(1);
+    ctx39  = host_ctx(MODE_SV39, root39);
+    ctx48  = host_ctx(MODE_SV48, root48);
+
+    // page sizes
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h00123, 0, make_pte('h8_1234, LEAF_RWX)));
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h00400, 1, make_pte('h8_4000, LEAF_RWX)));
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h40000, 2, make_pte('hc_0000, LEAF_RWX)));
+    run_one("sv39 4k", ctx39, 'h00123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv39 2m", ctx39, 'h00455, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv39 1g", ctx39, 'h4abcd, ACCESS_STORE, FAULT_NONE, item);
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h1_0000_0123, 0, make_pte('h8_5555, LEAF_RWX)));
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h1_0000_0400, 1, make_pte('h8_6000, LEAF_RWX)));
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h1_0004_0000, 2, make_pte('h10_0000, LEAF_RWX)));
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h8_0000_0000, 3, make_pte('h80_0000_0000, LEAF_RWX | G)));
+    run_one("sv48 4k", ctx48, 'h1_0000_0123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48 2m", ctx48, 'h1_0000_05ff, ACCESS_FETCH, FAULT_NONE, item);
+    run_one("sv48 1g", ctx48, 'h1_0007_ffff, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48 512g", ctx48, 'h8_0712_3456, ACCESS_LOAD, FAULT_NONE, item);
+    if (item.got.leaf.level != LEVEL_512G || !item.got.leaf.s1_perm.g) $fatal(1, "512g leaf level or global");
+
+    // faults of the PTE itself
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01001, 0, make_pte('h9_0001, R | A)));
+    run_one("sv39 V clear", ctx39, 'h01001, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01002, 0, make_pte('h9_0002, V | W | A | D)));
+    run_one("sv39 W without R", ctx39, 'h01002, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01003, 0, make_pte('h9_0003, LEAF_RWX) | (64'h1 << 63)));
+    run_one("sv39 N bit", ctx39, 'h01003, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01004, 0, make_pte('h9_0004, LEAF_RWX) | (64'h1 << 61)));
+    run_one("sv39 PBMT bits", ctx39, 'h01004, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01005, 0, make_pte('h9_0005, LEAF_RWX) | (64'h1 << 54)));
+    run_one("sv39 reserved bit 54", ctx39, 'h01005, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h01006, 0, make_pte('h9_0006, LEAF_R) | (64'h1 << 8)));
+    run_one("sv39 RSW bits ignored", ctx39, 'h01006, ACCESS_LOAD, FAULT_NONE, item);
+
+    // non-leaf encodings
+    slot = builder.map(0, 0, root39 >> 12, MODE_SV39, 'h02000, 1, make_pte(builder.host_pages(1) >> 12, V | A));
+    run_one("sv39 non-leaf with A", ctx39, 'h02000, ACCESS_LOAD, FAULT_PAGE, item);
+    slot = builder.map(0, 0, root39 >> 12, MODE_SV39, 'h02200, 1, make_pte(builder.host_pages(1) >> 12, V | D));
+    run_one("sv39 non-leaf with D", ctx39, 'h02200, ACCESS_LOAD, FAULT_PAGE, item);
+    slot = builder.map(0, 0, root39 >> 12, MODE_SV39, 'h02400, 1, make_pte(builder.host_pages(1) >> 12, V | U));
+    run_one("sv39 non-leaf with U", ctx39, 'h02400, ACCESS_LOAD, FAULT_PAGE, item);
+    slot = builder.map(0, 0, root39 >> 12, MODE_SV39, 'h02601, 0, make_pte(builder.host_pages(1) >> 12, V));
+    run_one("sv39 non-leaf at level 0", ctx39, 'h02601, ACCESS_LOAD, FAULT_PAGE, item);
+    slot = builder.map(0, 0, root48 >> 12, MODE_SV48, 'h2_0000_0000, 3, make_pte(builder.host_pages(1) >> 12, V | G));
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h2_0000_0007, 0, make_pte('h7_7777, LEAF_R)));
+    run_one("sv48 global non-leaf", ctx48, 'h2_0000_0007, ACCESS_LOAD, FAULT_NONE, item);
+    if (!item.got.leaf.s1_perm.g) $fatal(1, "global bit of a non-leaf not inherited");
+
+    // misaligned superpages
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h03000, 1, make_pte('h8_8001, LEAF_RWX)));
+    run_one("sv39 misaligned 2m", ctx39, 'h03000, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root39 >> 12, MODE_SV39, 'h80000, 2, make_pte('hc_0200, LEAF_RWX)));
+    run_one("sv39 misaligned 1g", ctx39, 'h80000, ACCESS_LOAD, FAULT_PAGE, item);
+    void'(builder.map(0, 0, root48 >> 12, MODE_SV48, 'h10_0000_0000, 3, make_pte('h80_0004_0000, LEAF_RWX)));
+    run_one("sv48 misaligned 512g", ctx48, 'h10_0000_0000, ACCESS_LOAD, FAULT_PAGE, item);
+
+    // unmapped
+    run_one("sv39 unmapped", ctx39, 'h3_ffff, ACCESS_LOAD, FAULT_PAGE, item);
+
+    // VS stage with the G stage Bare walks the same tables
+    begin
+      sst_ctx_t vs_only;
+      vs_only = guest_ctx(MODE_SV39, root39, MODE_BARE, 0);
+      run_one("vs-only sv39 4k", vs_only, 'h00123, ACCESS_LOAD, FAULT_NONE, item);
+      if (item.got.leaf.gppn != item.got.leaf.ppn || item.got.leaf.g_level != LEVEL_512G) $fatal(1, "vs-only leaf");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: G stage only
+  // ---------------------------------------------------------------------------
+  task automatic test_g_only();
+    addr_t    g39;
+    addr_t    g48;
+    sst_ctx_t ctx39;
+    sst_ctx_t ctx48;
+    walk_item item;
+
+    $display("G stage only");
+    g39   = new_g_root(MODE_SV39, LEAF_RWX | U);
+    g48   = new_g_root(MODE_SV48, LEAF_RWX | U);
+    ctx39 = guest_ctx(MODE_BARE, 0, MODE_SV39, g39);
+    ctx48 = guest_ctx(MODE_BARE, 0, MODE_SV48, g48);
+
+    // top index bits 40:39 exercise the wide root
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1800_0123, 0, make_pte('h2_0123, LEAF_RWX | U)));
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1800_0400, 1, make_pte('h2_0400, LEAF_RWX | U)));
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1c00_0000, 2, make_pte('h4000_0000, LEAF_RWX | U)));
+    run_one("sv39x4 4k", ctx39, 'h1800_0123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv39x4 2m", ctx39, 'h1800_05aa, ACCESS_STORE, FAULT_NONE, item);
+    run_one("sv39x4 1g", ctx39, 'h1c03_0001, ACCESS_FETCH, FAULT_NONE, item);
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'h30_0000_0123, 0, make_pte('h3_0123, LEAF_RWX | U)));
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'h38_0000_0000, 3, make_pte('h100_0000_0000, LEAF_RWX | U)));
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'h30_0004_0000, 2, make_pte('h1_0004_0000, LEAF_RWX | U)));
+    run_one("sv48x4 4k", ctx48, 'h30_0000_0123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48x4 1g", ctx48, 'h30_0007_0123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48x4 512g", ctx48, 'h38_0234_5678, ACCESS_LOAD, FAULT_NONE, item);
+    if (item.got.leaf.s1_level != LEVEL_512G || item.got.leaf.gppn != PPN_W'('h38_0234_5678)) begin
+      $fatal(1, "G-only leaf placement");
+    end
+
+    // faults
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1800_1001, 0, make_pte('h2_1001, V | R | W | X | A | D)));
+    run_one("sv39x4 leaf with U clear", ctx39, 'h1800_1001, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1800_1002, 0, make_pte('h2_1002, V | W | U)));
+    run_one("sv39x4 W without R", ctx39, 'h1800_1002, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    void'(builder.map(0, 1, g39 >> 12, MODE_SV39, 'h1802_0000, 1, make_pte('h2_0001, LEAF_RWX | U)));
+    run_one("sv39x4 misaligned 2m", ctx39, 'h1802_0003, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    run_one("sv39x4 unmapped", ctx39, 'h1804_0000, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'h30_8000_0000, 2, make_pte(builder.host_pages(1) >> 12, V | U)));
+    run_one("sv48x4 non-leaf with U", ctx48, 'h30_8000_0000, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    if (item.got.fault_gpa != 56'h30_8000_0000 << 12 || item.got.fault_implicit) $fatal(1, "leaf gpa report");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: nested
+  // ---------------------------------------------------------------------------
+  task automatic test_nested();
+    addr_t    g39;
+    addr_t    g48;
+    addr_t    vs39;
+    addr_t    vs48;
+    sst_ctx_t ctx;
+    walk_item item;
+    addr_t    slot;
+
+    $display("nested");
+    g39 = new_g_root(MODE_SV39, LEAF_RWX | U);
+    g48 = new_g_root(MODE_SV48, LEAF_RWX | U);
+
+    // data GPAs mapped in both G roots
+    for (int index = 0; index < 2; index++) begin
+      addr_t     g_root;
+      sst_mode_e mode;
+      g_root = (index == 0) ? g39 : g48;
+      mode   = (index == 0) ? MODE_SV39 : MODE_SV48;
+      void'(builder.map(0, 1, g_root >> 12, mode, 'h8_0000, 2, make_pte('h20_0000, LEAF_RWX | U)));
+      void'(builder.map(0, 1, g_root >> 12, mode, 'hc_0000, 1, make_pte('h30_0000, LEAF_RWX | U)));
+      void'(builder.map(0, 1, g_root >> 12, mode, 'hc_0200, 0, make_pte('h30_0755, LEAF_RWX | U)));
+      void'(builder.map(0, 1, g_root >> 12, mode, 'hc_0201, 0, make_pte('h30_0756, V | R | U | A | D)));
+    end
+
+    use_g(g39, MODE_SV39);
+    vs39 = builder.guest_page();
+    void'(builder.map(1, 0, vs39 >> 12, MODE_SV39, 'h00010, 0, make_pte('hc_0200, LEAF_RWX)));
+    void'(builder.map(1, 0, vs39 >> 12, MODE_SV39, 'h00200, 1, make_pte('h8_0200, LEAF_RWX)));
+    void'(builder.map(1, 0, vs39 >> 12, MODE_SV39, 'h40000, 2, make_pte('h8_0000, LEAF_RWX)));
+    void'(builder.map(1, 0, vs39 >> 12, MODE_SV39, 'h00011, 0, make_pte('hc_0201, LEAF_RWX)));
+    ctx = guest_ctx(MODE_SV39, vs39, MODE_SV39, g39);
+    run_one("sv39/sv39x4 4k over 4k", ctx, 'h00010, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv39/sv39x4 2m over 1g", ctx, 'h00345, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv39/sv39x4 1g over 1g", ctx, 'h4_1234, ACCESS_STORE, FAULT_NONE, item);
+    if (item.got.leaf.level != LEVEL_1G) $fatal(1, "combined level");
+    run_one("sv39/sv39x4 G store denied", ctx, 'h00011, ACCESS_STORE, FAULT_NONE, item);
+
+    // VS Sv48 over Sv48x4 and mixed modes
+    use_g(g48, MODE_SV48);
+    vs48 = builder.guest_page();
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h7_0000_0010, 0, make_pte('hc_0200, LEAF_RWX)));
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h8_0000_0000, 3, make_pte('h0, LEAF_RWX)));
+    ctx = guest_ctx(MODE_SV48, vs48, MODE_SV48, g48);
+    run_one("sv48/sv48x4 4k", ctx, 'h7_0000_0010, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48/sv48x4 512g over 1g", ctx, 'h8_0008_0123, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("sv48/sv48x4 512g, GPA unmapped", ctx, 'h8_0400_0000, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    if (item.got.fault_implicit || item.got.fault_gpa != 56'h400_0000 << 12) $fatal(1, "leaf GPF report");
+
+    // implicit faults, with the guest tables on 4 KiB G pages
+    begin
+      addr_t     g_fine;
+      addr_t     vs_fine;
+      addr_t     leaf_table_gpa;
+      addr_t     pte_gpa;
+      sst_ctx_t  fine;
+      g_fine = builder.host_pages(4, 4);
+      use_g(g_fine, MODE_SV39);
+      void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0200, 0, make_pte('h30_0755, LEAF_RWX | U)));
+      vs_fine = alloc_fine_guest_page(g_fine, LEAF_RWX | U);
+      fine = guest_ctx(MODE_SV39, vs_fine, MODE_SV39, g_fine);
+
+      // build a chain whose leaf table sits on its own G page
+      leaf_table_gpa = map_fine_chain(g_fine, vs_fine, 'h00020, make_pte('hc_0200, LEAF_RWX));
+      pte_gpa        = leaf_table_gpa + ('h020 & 'h1ff) * 8;
+      run_one("nested fine 4k", fine, 'h00020, ACCESS_LOAD, FAULT_NONE, item);
+
+      slot = g_leaf_addr(g_fine, MODE_SV39, leaf_table_gpa);
+      mem.write(slot, mem.read(slot) & ~V);
+      run_one("implicit read, G leaf invalid", fine, 'h00020, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit || item.got.fault_gpa != 56'(pte_gpa)) $fatal(1, "implicit GPF report");
+      mem.write(slot, (mem.read(slot) | V) & ~(R | W));
+      run_one("implicit read, G leaf X only", fine, 'h00020, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      run_one("implicit read, X only, MXR ignored", fine, 'h00020, ACCESS_LOAD, FAULT_GUEST_PAGE, item, PRIV_S, 0, 1);
+      mem.write(slot, mem.read(slot) & ~U | R | W);
+      run_one("implicit read, G leaf U clear", fine, 'h00020, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      mem.write(slot, (mem.read(slot) | U) & ~(A | D));
+      run_one("implicit read sets G A", fine, 'h00020, ACCESS_LOAD, FAULT_NONE, item);
+      if (!mem.read(slot)[6] || mem.read(slot)[7]) $fatal(1, "implicit read A/D of the G leaf");
+      mem.write(slot, mem.read(slot) & ~(A | D));
+      cfg.hw_ad_enable = 0;
+      run_one("implicit read, G A clear, no hw A/D", fine, 'h00020, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      cfg.hw_ad_enable = 1;
+
+      // implicit write for the VS A/D update
+      leaf_table_gpa = map_fine_chain(g_fine, vs_fine, 'h00021, make_pte('hc_0200, V | R | W | X));
+      slot = g_leaf_addr(g_fine, MODE_SV39, leaf_table_gpa);
+      mem.write(slot, mem.read(slot) & ~(W | D));
+      run_one("VS A update, G leaf read-only", fine, 'h00021, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit || item.got.fault_gpa != 56'(leaf_table_gpa + 'h21 * 8)) $fatal(1, "write GPF");
+      mem.write(slot, mem.read(slot) | W);
+      run_one("VS A update sets G A and D first", fine, 'h00021, ACCESS_STORE, FAULT_NONE, item);
+      if ((mem.read(slot) & (A | D)) != (A | D)) $fatal(1, "implicit write A/D of the G leaf");
+
+      // intermediate and leaf GPAs out of the Sv39x4 range
+      builder.table_write(1, vs_fine + 1 * 8, make_pte(64'h200_0000_0000 >> 12, V));
+      run_one("intermediate GPA out of range", fine, 'h40022, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit || item.got.fault_gpa != 56'h200_0000_0000) $fatal(1, "table GPA report");
+      builder.table_write(1, vs_fine + 2 * 8, make_pte(64'h300_0000_0000 >> 12, LEAF_RWX));
+      run_one("leaf GPA out of range", fine, 'h80022, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (item.got.fault_implicit || item.got.fault_gpa != 56'h300_0002_2000) $fatal(1, "leaf GPA report");
+    end
+
+    // longest walk: Sv48 over Sv48x4 with every page 4 KiB
+    begin
+      addr_t    g_fine;
+      addr_t    vs_fine;
+      sst_ctx_t fine;
+      int       reads;
+      g_fine = builder.host_pages(4, 4);
+      use_g(g_fine, MODE_SV48);
+      void'(builder.map(0, 1, g_fine >> 12, MODE_SV48, 'h1_2345_6789, 0, make_pte('h30_0757, LEAF_RWX | U)));
+      vs_fine = alloc_fine_guest_page(g_fine, LEAF_RWX | U, MODE_SV48);
+      void'(map_fine_chain(g_fine, vs_fine, 'h5_0000_0020, make_pte('h1_2345_6789, LEAF_RWX), MODE_SV48, MODE_SV48));
+      fine  = guest_ctx(MODE_SV48, vs_fine, MODE_SV48, g_fine);
+      reads = op_count[MEM_READ];
+      run_one("sv48/sv48x4 all 4k pages", fine, 'h5_0000_0020, ACCESS_LOAD, FAULT_NONE, item);
+      reads = op_count[MEM_READ] - reads;
+      if (reads != 24) $fatal(1, "longest walk made %0d reads", reads);
+      $display("  longest walk made %0d reads", reads);
+    end
+  endtask
+
+  // guest table page with its own 4 KiB G leaf
+  function automatic addr_t alloc_fine_guest_page(addr_t g_root, pte_t flags, sst_mode_e g_mode = MODE_SV39);
+    addr_t gpa;
+    gpa = builder.guest_page();
+    void'(builder.map(0, 1, g_root >> 12, g_mode, gpa >> 12, 0, make_pte(builder.host_pages(1) >> 12, flags)));
+    return gpa;
+  endfunction
+
+  // Sv39 chain for one VA with fresh tables on their own G pages, returns the
+  // GPA of the table that holds the leaf
+  function automatic addr_t map_fine_chain(addr_t g_root, addr_t vs_root, addr_t vpn, pte_t leaf,
+                                           sst_mode_e vs_mode = MODE_SV39, sst_mode_e g_mode = MODE_SV39);
+    addr_t table_gpa;
+    table_gpa = vs_root;
+    for (int level = levels_of(vs_mode) - 1; level > 0; level--) begin
+      addr_t slot;
+      pte_t  pte;
+      slot = table_gpa + ((vpn >> (9 * level)) & 'h1ff) * 8;
+      pte  = builder.table_read(1, slot);
+      if (!pte[0]) begin
+        pte = make_pte(alloc_fine_guest_page(g_root, LEAF_RWX | U, g_mode) >> 12, V);
+        builder.table_write(1, slot, pte);
+      end
+      table_gpa = pte_ppn(pte) << 12;
+    end
+    builder.table_write(1, table_gpa + (vpn & 'h1ff) * 8, leaf);
+    return table_gpa;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed: A/D updates and the exclusive procedure
+  // ---------------------------------------------------------------------------
+  task automatic test_ad();
+    addr_t    root;
+    sst_ctx_t ctx;
+    walk_item item;
+    addr_t    slot;
+
+    $display("A/D updates");
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00100, 0, make_pte('h5_0100, V | R | W));
+    run_one("load sets A", ctx, 'h00100, ACCESS_LOAD, FAULT_NONE, item);
+    if (mem.read(slot) != make_pte('h5_0100, V | R | W | A)) $fatal(1, "A not set");
+    run_one("store sets D", ctx, 'h00100, ACCESS_STORE, FAULT_NONE, item);
+    if (mem.read(slot) != make_pte('h5_0100, V | R | W | A | D)) $fatal(1, "D not set");
+
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00101, 0, make_pte('h5_0101, V | R));
+    run_one("store not permitted, no update", ctx, 'h00101, ACCESS_STORE, FAULT_NONE, item);
+    if (item.got.leaf.s1_perm.a) $fatal(1, "A reported set");
+    run_one("user load of S page, no update", ctx, 'h00101, ACCESS_LOAD, FAULT_NONE, item, PRIV_U);
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00102, 0, make_pte('h5_0102, V | R | U));
+    run_one("S load of U page without SUM", ctx, 'h00102, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("S load of U page with SUM", ctx, 'h00102, ACCESS_LOAD, FAULT_NONE, item, PRIV_S, 1);
+    if (!mem.read(slot)[6]) $fatal(1, "A not set with SUM");
+
+    cfg.hw_ad_enable = 0;
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00103, 0, make_pte('h5_0103, V | R | W));
+    run_one("hw A/D disabled", ctx, 'h00103, ACCESS_STORE, FAULT_NONE, item);
+    cfg.hw_ad_enable = 1;
+
+    // competing writer
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00104, 0, make_pte('h5_0104, V | R | W));
+    mem.competing[slot >> 3] = 3;
+    run_one("exclusive fails 3 times", ctx, 'h00104, ACCESS_STORE, FAULT_NONE, item);
+    if (item.got.rewalk || !item.got.leaf.s1_perm.d) $fatal(1, "retry did not succeed");
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00105, 0, make_pte('h5_0105, V | R | W));
+    mem.competing[slot >> 3] = 16;
+    run_one("exclusive fails to the limit", ctx, 'h00105, ACCESS_LOAD, FAULT_NONE, item);
+    if (!item.got.rewalk) $fatal(1, "no rewalk at the limit");
+    mem.competing.delete();
+    cfg.ad_retry_limit = 4;
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00106, 0, make_pte('h5_0106, V | R | W));
+    mem.competing[slot >> 3] = 3;
+    run_one("limit 4, fails 3", ctx, 'h00106, ACCESS_LOAD, FAULT_NONE, item);
+    if (item.got.rewalk) $fatal(1, "rewalk below the limit");
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00107, 0, make_pte('h5_0107, V | R | W));
+    mem.competing[slot >> 3] = 4;
+    run_one("limit 4, fails 4", ctx, 'h00107, ACCESS_LOAD, FAULT_NONE, item);
+    if (!item.got.rewalk) $fatal(1, "no rewalk at limit 4");
+    mem.competing.delete();
+    cfg.ad_retry_limit = AD_RETRY_W'(AD_RETRY_RESET);
+
+    // errors
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00108, 0, make_pte('h5_0108, V | R | W));
+    mem.excl_error[slot >> 3] = 1;
+    run_one("exclusive read without EXOKAY", ctx, 'h00108, ACCESS_LOAD, FAULT_ACCESS, item);
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00109, 0, make_pte('h5_0109, V | R | W));
+    mem.write_error[slot >> 3] = 1;
+    run_one("write error", ctx, 'h00109, ACCESS_LOAD, FAULT_ACCESS, item);
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h0010a, 0, make_pte('h5_010a, LEAF_RWX));
+    mem.read_error[slot >> 3] = 1;
+    run_one("read error on the leaf", ctx, 'h0010a, ACCESS_LOAD, FAULT_ACCESS, item);
+    mem.read_error[(root + 8 * ('h40022 >> 18)) >> 3] = 1;
+    run_one("read error on the root", ctx, 'h40022, ACCESS_LOAD, FAULT_ACCESS, item);
+    mem.clear_controls();
+
+    // PTE changed between the walk and the exclusive read
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h0010b, 0, make_pte('h5_010b, V | R | W));
+    mutate_on_excl[slot >> 3] = make_pte('h6_010b, V | R | W);
+    mutated_keys.push_back(slot >> 3);
+    exact_mode = 0;
+    item = queue_walk(ctx, 'h0010b, ACCESS_LOAD);
+    wait_idle();
+    if (item.got.fault != FAULT_NONE || item.got.leaf.ppn != PPN_W'('h6_010b) || !item.got.leaf.s1_perm.a) begin
+      $fatal(1, "restart after a changed PTE: %s", out_text(item.got));
+    end
+    if (mem.read(slot) != make_pte('h6_010b, V | R | W | A)) $fatal(1, "restart memory");
+    $display("  %-44s %s", "PTE changed before exclusive, restart", out_text(item.got));
+
+    // nested, both stages need A
+    begin
+      addr_t    g_root;
+      addr_t    vs_root;
+      addr_t    vs_slot;
+      addr_t    g_slot;
+      g_root = new_g_root(MODE_SV39, V | R | W | X | U);
+      void'(builder.map(0, 1, g_root >> 12, MODE_SV39, 'hd_0000, 0, make_pte('h31_0000, V | R | W | X | U)));
+      use_g(g_root, MODE_SV39);
+      vs_root = builder.guest_page();
+      vs_slot = builder.map(1, 0, vs_root >> 12, MODE_SV39, 'h00300, 0, make_pte('hd_0000, V | R | W));
+      ctx = guest_ctx(MODE_SV39, vs_root, MODE_SV39, g_root);
+      run_one("nested store, A/D in every stage", ctx, 'h00300, ACCESS_STORE, FAULT_NONE, item);
+      g_slot = g_leaf_addr(g_root, MODE_SV39, 'hd_0000 << 12);
+      if ((mem.read(g_slot) & (A | D)) != (A | D)) $fatal(1, "G leaf A/D");
+      if ((builder.table_read(1, vs_slot) & (A | D)) != (A | D)) $fatal(1, "VS leaf A/D");
+      if ((mem.read(g_leaf_addr(g_root, MODE_SV39, 64'h4000_0000)) & (A | D)) != (A | D)) $fatal(1, "PTG A/D");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: eight walkers setting A at once
+  // ---------------------------------------------------------------------------
+  task automatic test_eight_at_once();
+    addr_t    root;
+    sst_ctx_t ctx;
+    walk_item items[$];
+    addr_t    shared_slot;
+
+    $display("eight walkers setting A at once");
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    shared_slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00500, 0, make_pte('h7_0500, V | R | W));
+    for (int page = 1; page < 8; page++) begin
+      void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00500 + page, 0, make_pte('h7_0500 + page, V | R | W)));
+    end
+    exact_mode = 0;
+    ready_percent = 100;
+    latency_max = 3;
+    for (int walk = 0; walk < 8; walk++) items.push_back(queue_walk(ctx, 'h00500 + walk, ACCESS_LOAD, PRIV_S, 0, 0, 0,
+                                                                    walk % N_SLICES));
+    for (int walk = 0; walk < 8; walk++) items.push_back(queue_walk(ctx, 'h00500, ACCESS_STORE, PRIV_S, 0, 0, 0,
+                                                                    walk % N_SLICES));
+    wait_idle();
+    foreach (items[index]) begin
+      if (items[index].got.rewalk || items[index].got.fault != FAULT_NONE || !items[index].got.leaf.s1_perm.a) begin
+        $fatal(1, "walk %0d: %s", index, out_text(items[index].got));
+      end
+    end
+    if (mem.read(shared_slot) != make_pte('h7_0500, V | R | W | A | D)) $fatal(1, "shared leaf A/D");
+    $display("  16 walks, 8 on one PTE, all set A/D, %0d rewalks", rewalks);
+
+    // nested: eight stores whose VS tables share one G leaf with A and D clear
+    begin
+      addr_t    g_root;
+      addr_t    vs_root;
+      addr_t    region_slot;
+      addr_t    vs_slots[$];
+      g_root = new_g_root(MODE_SV39, V | R | W | X | U);
+      void'(builder.map(0, 1, g_root >> 12, MODE_SV39, 'he_0000, 2, make_pte('h40_0000, LEAF_RWX | U)));
+      use_g(g_root, MODE_SV39);
+      vs_root = builder.guest_page();
+      for (int page = 0; page < 8; page++) begin
+        vs_slots.push_back(builder.map(1, 0, vs_root >> 12, MODE_SV39, 'h00600 + page, 0,
+                                       make_pte('he_0000 + page, V | R | W)));
+      end
+      ctx = guest_ctx(MODE_SV39, vs_root, MODE_SV39, g_root);
+      items.delete();
+      for (int walk = 0; walk < 8; walk++) items.push_back(queue_walk(ctx, 'h00600 + walk, ACCESS_STORE, PRIV_S, 0,
+                                                                      0, 0, walk % N_SLICES));
+      wait_idle();
+      foreach (items[index]) begin
+        if (items[index].got.rewalk || items[index].got.fault != FAULT_NONE || !items[index].got.leaf.s1_perm.d) begin
+          $fatal(1, "nested walk %0d: %s", index, out_text(items[index].got));
+        end
+      end
+      region_slot = g_leaf_addr(g_root, MODE_SV39, 64'h4000_0000);
+      if ((mem.read(region_slot) & (A | D)) != (A | D)) $fatal(1, "shared G leaf A/D");
+      foreach (vs_slots[index]) begin
+        if ((builder.table_read(1, vs_slots[index]) & (A | D)) != (A | D)) $fatal(1, "VS leaf %0d A/D", index);
+      end
+      $display("  8 nested stores through one G leaf with A/D clear, %0d rewalks, %0d failed exclusives so far",
+               rewalks, excl_fails);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+  class space_c;
+    sst_ctx_t ctx;
+    addr_t    pages[$];
+    int       page_levels[$];
+    int       vpn_bits;
+    function new(sst_ctx_t ctx, int vpn_bits);
+      this.ctx      = ctx;
+      this.vpn_bits = vpn_bits;
+    endfunction
+  endclass
+
+  space_c spaces[$];
+
+  function automatic pte_t random_flags(bit g_stage);
+    pte_t flags;
+    flags = V;
+    case ($urandom_range(5))
+      0:       flags |= R;
+      1:       flags |= R | W;
+      2:       flags |= X;
+      3:       flags |= R | X;
+      4:       flags |= R | W | X;
+      default: flags |= ($urandom_range(7) == 0) ? W : (R | W);
+    endcase
+    if (g_stage ? ($urandom_range(9) != 0) : $urandom_range(1)) flags |= U;
+    if (!g_stage && $urandom_range(3) == 0) flags |= G;
+    if ($urandom_range(9) < 6) flags |= A;
+    if ($urandom_range(1)) flags |= D;
+    if ($urandom_range(49) == 0) flags &= ~V;
+    if ($urandom_range(49) == 0) flags |= pte_t'(1) << (54 + $urandom_range(9));
+    return flags;
+  endfunction
+
+  function automatic addr_t random_ppn(int level, addr_t limit_bits);
+    addr_t ppn;
+    ppn = {$urandom, $urandom} & ((addr_t'(1) << limit_bits) - 1);
+    ppn &= ~((addr_t'(1) << (9 * level)) - 1);
+    if (level > 0 && $urandom_range(19) == 0) ppn |= 1;
+    return ppn;
+  endfunction
+
+  function automatic void fill_space(space_c space, int count, bit g_stage, int target_bits, space_c targets);
+    sst_mode_e mode;
+    addr_t     root;
+    int        top;
+    mode = g_stage ? space.ctx.g_mode : space.ctx.s1_mode;
+    root = g_stage ? addr_t'(space.ctx.g_root) : addr_t'(space.ctx.s1_root);
+    top  = levels_of(mode) - 1;
+    for (int entry = 0; entry < count; entry++) begin
+      int    level;
+      addr_t page;
+      addr_t target;
+      addr_t slot;
+      level = $urandom_range(top);
+      page  = ({$urandom, $urandom} & ((addr_t'(1) << space.vpn_bits) - 1)) & ~((addr_t'(1) << (9 * level)) - 1);
+      if (g_stage && page < ('h8_0000)) page += 'h8_0000;
+      if (page >= (addr_t'(1) << space.vpn_bits)) continue;
+      if (targets != null && targets.pages.size() > 0 && $urandom_range(9) != 0) begin
+        int pick;
+        pick   = $urandom_range(targets.pages.size() - 1);
+        target = targets.pages[pick]
+               | ({$urandom, $urandom} & ((addr_t'(1) << (9 * targets.page_levels[pick])) - 1));
+        target &= ~((addr_t'(1) << (9 * level)) - 1);
+        if (level > 0 && $urandom_range(19) == 0) target |= 1;
+      end else begin
+        target = random_ppn(level, target_bits);
+      end
+      slot = builder.map(space.ctx.virt && !g_stage && space.ctx.g_mode != MODE_BARE, g_stage, root, mode, page,
+                         level, make_pte(target, random_flags(g_stage)));
+      if (slot != 0) begin
+        space.pages.push_back(page);
+        space.page_levels.push_back(level);
+      end
+    end
+  endfunction
+
+  task automatic test_random(int walks);
+    addr_t g39;
+    addr_t g48;
+    pte_t  initial_words[addr_t];
+
+    $display("random traffic");
+
+    // G stages, the guest table region with random A/D
+    g39 = new_g_root(MODE_SV39, V | R | W | X | U | ($urandom_range(1) ? A : 0));
+    g48 = new_g_root(MODE_SV48, V | R | W | U);
+    add_space(guest_ctx(MODE_BARE, 0, MODE_SV39, g39), 29, 1, 44, null);
+    add_space(guest_ctx(MODE_BARE, 0, MODE_SV48, g48), 38, 1, 44, null);
+
+    // host and VS-only
+    add_space(host_ctx(MODE_SV39, builder.host_pages(1)), 27, 0, 44, null);
+    add_space(host_ctx(MODE_SV48, builder.host_pages(1)), 36, 0, 44, null);
+    add_space(guest_ctx(MODE_SV39, builder.host_pages(1), MODE_BARE, 0), 27, 0, 44, null);
+
+    // nested, leaves aimed mostly at G-mapped guest pages
+    use_g(g39, MODE_SV39);
+    add_space(guest_ctx(MODE_SV39, builder.guest_page(), MODE_SV39, g39), 27, 0, 29, spaces[0]);
+    add_space(guest_ctx(MODE_SV48, builder.guest_page(), MODE_SV39, g39), 36, 0, 29, spaces[0]);
+    use_g(g48, MODE_SV48);
+    add_space(guest_ctx(MODE_SV48, builder.guest_page(), MODE_SV48, g48), 36, 0, 38, spaces[1]);
+    add_space(guest_ctx(MODE_SV39, builder.guest_page(), MODE_SV48, g48), 27, 0, 38, spaces[1]);
+
+    // a few PTEs answer with a bus error, or without EXOKAY
+    foreach (mem.words[key]) begin
+      if ($urandom_range(299) == 0) mem.read_error[key] = 1;
+      else if ($urandom_range(99) == 0) mem.excl_error[key] = 1;
+    end
+
+    // traffic
+    initial_words = mem.words;
+    all_updates.delete();
+    exact_mode    = 0;
+    ready_percent = 70;
+    latency_max   = 24;
+    for (int walk = 0; walk < walks; walk++) begin
+      int    pick;
+      addr_t vpn;
+      pick = $urandom_range(spaces.size() - 1);
+      if (spaces[pick].pages.size() > 0 && $urandom_range(4) != 0) begin
+        int entry;
+        entry = $urandom_range(spaces[pick].pages.size() - 1);
+        vpn   = spaces[pick].pages[entry]
+              | ({$urandom, $urandom} & ((addr_t'(1) << (9 * spaces[pick].page_levels[entry])) - 1));
+      end else begin
+        vpn = {$urandom, $urandom} & ((addr_t'(1) << spaces[pick].vpn_bits) - 1);
+      end
+      void'(queue_walk(spaces[pick].ctx, vpn, sst_access_e'($urandom_range(2)), sst_priv_e'($urandom_range(1)),
+                       $urandom_range(1), $urandom_range(1), $urandom_range(1)));
+      if (walk % 64 == 63) wait_idle_below(48);
+    end
+    wait_idle();
+
+    // memory only changed by the A/D bits that some walk had to set
+    foreach (all_updates[index]) begin
+      addr_t key;
+      key = all_updates[index].addr >> 3;
+      initial_words[key] |= all_updates[index].mask;
+    end
+    foreach (mem.words[key]) begin
+      if (!initial_words.exists(key) || initial_words[key] != mem.words[key]) begin
+        $fatal(1, "memory at %0h is %0h, expected %0h", key << 3, mem.words[key],
+               initial_words.exists(key) ? initial_words[key] : '0);
+      end
+    end
+    mem.clear_controls();
+    $display("  %0d random walks checked, %0d rewalks", walks, rewalks);
+    $display("  results so far: none %0d, page %0d, guest-page %0d, access %0d, nested translated %0d",
+             fault_count[FAULT_NONE], fault_count[FAULT_PAGE], fault_count[FAULT_GUEST_PAGE],
+             fault_count[FAULT_ACCESS], nested_ok);
+    $display("  memory requests: read %0d, exclusive read %0d, exclusive write %0d", op_count[MEM_READ],
+             op_count[MEM_READ_EXCL], op_count[MEM_WRITE_EXCL]);
+  endtask
+
+  function automatic void add_space(sst_ctx_t ctx, int vpn_bits, bit g_stage, int target_bits, space_c targets);
+    space_c space;
+    space = new(ctx, vpn_bits);
+    fill_space(space, 60, g_stage, target_bits, targets);
+    spaces.push_back(space);
+  endfunction
+
+  task automatic wait_idle_below(int limit);
+    while (pending_walks() > limit) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_reset();
+    walk_item item;
+    addr_t    root;
+    sst_ctx_t ctx;
+    $display("reset in mid-traffic");
+    exact_mode    = 0;
+    ready_percent = 80;
+    latency_max   = 12;
+    for (int walk = 0; walk < 40; walk++) begin
+      int    pick;
+      pick = $urandom_range(spaces.size() - 1);
+      if (spaces[pick].pages.size() == 0) continue;
+      void'(queue_walk(spaces[pick].ctx, spaces[pick].pages[$urandom_range(spaces[pick].pages.size() - 1)],
+                       ACCESS_LOAD));
+    end
+    repeat (60) @(posedge clk);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    if (pool_slice_walk_ready != '0 || pool_axi_req_valid) $fatal(1, "ports active in reset");
+    rst_n = 1;
+
+    // a walk presented in the first cycle after reset
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00777, 0, make_pte('h7_7777, LEAF_RWX)));
+    exact_mode = 1;
+    item = queue_walk(ctx, 'h00777, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    wait_idle();
+    if (!item.done || item.got.fault != FAULT_NONE || item.got.leaf.ppn != PPN_W'('h7_7777)) begin
+      $fatal(1, "walk after reset: %s", out_text(item.got));
+    end
+    $display("  walks void across reset, first walk after it translated");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n = 0;
+    cfg   = CFG_RESET;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(posedge clk);
+
+    test_single_stage();
+    test_g_only();
+    test_nested();
+    test_ad();
+    test_eight_at_once();
+    test_random(8000);
+    test_reset();
+
+    $display("%0d walk results checked", checked);
+    $display("RESULT: PASS walker");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,194 @@
+// =============================================================================
+// sst_walk_pkg.sv : walker pool context types and PTE helpers
+// =============================================================================
+
+package sst_walk_pkg;
+
+  import sst_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // PTE layout
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PTE_BIT_V = 0;
+  localparam int unsigned PTE_BIT_R = 1;
+  localparam int unsigned PTE_BIT_W = 2;
+  localparam int unsigned PTE_BIT_X = 3;
+  localparam int unsigned PTE_BIT_U = 4;
+  localparam int unsigned PTE_BIT_G = 5;
+  localparam int unsigned PTE_BIT_A = 6;
+  localparam int unsigned PTE_BIT_D = 7;
+  localparam int unsigned PTE_PPN_LSB = 10;
+  localparam int unsigned PTE_RSVD_LSB = 54;
+
+  localparam logic [PTE_W-1:0] PTE_AD_MASK = PTE_W'((1 << PTE_BIT_A) | (1 << PTE_BIT_D));
+
+  localparam int unsigned INDEX_W = LEVEL_BITS;
+  localparam int unsigned ROOT_INDEX_W = LEVEL_BITS + 2;
+  localparam int unsigned GPA_SV39X4_W = 41;
+  localparam int unsigned GPA_SV48X4_W = 50;
+
+  // ---------------------------------------------------------------------------
+  // Context states and step kinds
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    CTX_FREE  = 3'd0,
+    CTX_READY = 3'd1,
+    CTX_STEP  = 3'd2,
+    CTX_ISSUE = 3'd3,
+    CTX_WAIT  = 3'd4
+  } sst_ctx_state_e;
+
+  typedef enum logic [2:0] {
+    STEP_START      = 3'd0,
+    STEP_S1_PTE     = 3'd1,
+    STEP_G_PTE      = 3'd2,
+    STEP_FINISH     = 3'd3,
+    STEP_EXCL_READ  = 3'd4,
+    STEP_EXCL_WRITE = 3'd5
+  } sst_step_kind_e;
+
+  // what the G stage is translating
+  typedef enum logic {
+    GOAL_S1_TABLE = 1'b0,
+    GOAL_LEAF     = 1'b1
+  } sst_g_goal_e;
+
+  // PTG is the G-stage leaf that maps the VS-stage table page being read
+  typedef enum logic [1:0] {
+    AD_PTG_READ  = 2'd0,
+    AD_PTG_WRITE = 2'd1,
+    AD_S1        = 2'd2,
+    AD_G         = 2'd3
+  } sst_ad_target_e;
+
+  // ---------------------------------------------------------------------------
+  // Walk context
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    sst_walk_req_t  req;
+    sst_step_kind_e step;
+
+    // first stage position
+    logic [1:0]       s1_level;
+    logic [PPN_W-1:0] s1_table;
+    logic             s1_global;
+
+    // G stage position
+    sst_g_goal_e     g_goal;
+    logic [1:0]      g_level;
+    logic [PA_W-1:0] gpa;
+
+    // leaves found so far
+    logic [PTE_W-1:0] s1_pte;
+    logic [1:0]       s1_pte_level;
+    logic [PA_W-1:0]  s1_pte_addr;
+    logic [PTE_W-1:0] ptg_pte;
+    logic [1:0]       ptg_level;
+    logic [PA_W-1:0]  ptg_addr;
+    logic [PTE_W-1:0] g_pte;
+    logic [1:0]       g_pte_level;
+    logic [PA_W-1:0]  g_pte_addr;
+
+    // A/D update
+    sst_ad_target_e        ad_target;
+    logic [AD_RETRY_W-1:0] ad_failures;
+
+    // next memory access
+    sst_mem_op_e      mem_op;
+    logic [PA_W-1:0]  mem_addr;
+    logic [PTE_W-1:0] mem_wdata;
+  } sst_walk_ctx_t;
+
+  // memory response landing register
+  typedef struct packed {
+    logic [PTE_W-1:0]   rd_data;
+    logic               rd_error;
+    sst_mem_wr_status_e wr_status;
+  } sst_walk_land_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Helpers take whole PTEs and addresses and each reads only some bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PPN_W-1:0] sst_pte_ppn(logic [PTE_W-1:0] pte);
+    return pte[PTE_PPN_LSB+:PPN_W];
+  endfunction
+
+  function automatic logic sst_pte_leaf(logic [PTE_W-1:0] pte);
+    return pte[PTE_BIT_R] || pte[PTE_BIT_X];
+  endfunction
+
+  // V clear, W without R, or any of bits 63:54 set
+  function automatic logic sst_pte_bad(logic [PTE_W-1:0] pte);
+    return !pte[PTE_BIT_V] || (!pte[PTE_BIT_R] && pte[PTE_BIT_W]) || (|pte[PTE_W-1:PTE_RSVD_LSB]);
+  endfunction
+
+  function automatic logic sst_pte_bad_table(logic [PTE_W-1:0] pte, logic [1:0] level);
+    return (level == 2'd0) || pte[PTE_BIT_D] || pte[PTE_BIT_A] || pte[PTE_BIT_U];
+  endfunction
+
+  function automatic logic sst_ppn_misaligned(logic [PPN_W-1:0] ppn, logic [1:0] level);
+    case (level)
+      2'd0:    return 1'b0;
+      2'd1:    return |ppn[LEVEL_BITS-1:0];
+      2'd2:    return |ppn[2*LEVEL_BITS-1:0];
+      default: return |ppn[3*LEVEL_BITS-1:0];
+    endcase
+  endfunction
+
+  // 4 KiB page of a superpage leaf: low PPN bits come from the page number
+  function automatic logic [PPN_W-1:0] sst_compose_ppn(logic [PPN_W-1:0] leaf_ppn,
+                                                       logic [1:0] level, logic [PPN_W-1:0] page);
+    case (level)
+      2'd0:    return leaf_ppn;
+      2'd1:    return {leaf_ppn[PPN_W-1:LEVEL_BITS], page[LEVEL_BITS-1:0]};
+      2'd2:    return {leaf_ppn[PPN_W-1:2*LEVEL_BITS], page[2*LEVEL_BITS-1:0]};
+      default: return {leaf_ppn[PPN_W-1:3*LEVEL_BITS], page[3*LEVEL_BITS-1:0]};
+    endcase
+  endfunction
+
+  function automatic logic [1:0] sst_top_level(sst_mode_e mode);
+    return (mode == MODE_SV48) ? 2'd3 : 2'd2;
+  endfunction
+
+  // Index into a table. The G-stage root is 16 KiB, so its index keeps two
+  // more page-number bits.
+  function automatic logic [ROOT_INDEX_W-1:0] sst_table_index(logic [PPN_W-1:0] page,
+                                                              logic [1:0] level, logic wide_root);
+    logic [ROOT_INDEX_W-1:0] index;
+    index = ROOT_INDEX_W'(page >> (LEVEL_BITS * 32'(level)));
+    if (!wide_root) index[ROOT_INDEX_W-1:INDEX_W] = '0;
+    return index;
+  endfunction
+
+  // Table base is page aligned (16 KiB for a wide root), so no adder is needed.
+  function automatic logic [PA_W-1:0] sst_table_addr(
+      logic [PPN_W-1:0] table_ppn, logic [ROOT_INDEX_W-1:0] index, logic wide_root);
+    logic [PA_W-1:0] addr;
+    addr = {table_ppn, OFFSET_W'(0)};
+    if (wide_root) addr[OFFSET_W+1:3] = index;
+    else addr[OFFSET_W-1:3] = index[INDEX_W-1:0];
+    return addr;
+  endfunction
+
+  function automatic logic sst_gpa_in_range(logic [PA_W-1:0] gpa, sst_mode_e g_mode);
+    if (g_mode == MODE_SV48) return ~|gpa[PA_W-1:GPA_SV48X4_W];
+    else return ~|gpa[PA_W-1:GPA_SV39X4_W];
+  endfunction
+
+  function automatic sst_perm_t sst_pte_perm(logic [PTE_W-1:0] pte);
+    sst_perm_t perm;
+    perm.r = pte[PTE_BIT_R];
+    perm.w = pte[PTE_BIT_W];
+    perm.x = pte[PTE_BIT_X];
+    perm.u = pte[PTE_BIT_U];
+    perm.g = pte[PTE_BIT_G];
+    perm.a = pte[PTE_BIT_A];
+    perm.d = pte[PTE_BIT_D];
+    return perm;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

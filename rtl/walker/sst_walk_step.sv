@@ -1,0 +1,479 @@
+// =============================================================================
+// sst_walk_step.sv : shared walk step, one context per cycle
+// =============================================================================
+
+module sst_walk_step
+  import sst_pkg::*;
+  import sst_walk_pkg::*;
+#(
+    parameter  int unsigned N_WALKERS = 8,
+    localparam int unsigned WALKER_W  = (N_WALKERS > 1) ? $clog2(N_WALKERS) : 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  cfg_hw_ad_enable,
+    input logic [AD_RETRY_W-1:0] cfg_ad_retry_limit,
+
+    // selected context
+    input logic                          sched_step_valid,
+    input logic           [WALKER_W-1:0] sched_step_walker,
+    input sst_walk_ctx_t                 sched_step_ctx,
+    input sst_walk_land_t                sched_step_land,
+
+    // write back to the context
+    output logic                          step_ctx_wb_valid,
+    output logic           [WALKER_W-1:0] step_ctx_wb_walker,
+    output sst_walk_ctx_t                 step_ctx_wb,
+    output sst_ctx_state_e                step_ctx_wb_state,
+
+    // walk result
+    output logic          step_rsp_valid,
+    output sst_walk_rsp_t step_rsp
+);
+
+  typedef enum logic [2:0] {
+    ACT_READ,
+    ACT_EXCL_READ,
+    ACT_EXCL_WRITE,
+    ACT_FINISH,
+    ACT_RESTART,
+    ACT_RESULT,
+    ACT_REWALK
+  } action_e;
+
+  // ---------------------------------------------------------------------------
+  // Step register
+  // ---------------------------------------------------------------------------
+  logic                          valid_q;
+  logic           [WALKER_W-1:0] walker_q;
+  sst_walk_ctx_t                 cur_q;
+  sst_walk_land_t                land_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= 1'b0;
+    else valid_q <= sched_step_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_step_valid) begin
+      walker_q <= sched_step_walker;
+      cur_q    <= sched_step_ctx;
+      land_q   <= sched_step_land;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoded context
+  // ---------------------------------------------------------------------------
+  sst_ctx_t              ctx;
+  sst_attr_t             attr;
+  logic      [PPN_W-1:0] vpn;
+  logic                  s1_active;
+  logic                  g_active;
+  logic                  is_store;
+  logic      [      1:0] s1_top;
+  logic      [      1:0] g_top;
+  logic      [PTE_W-1:0] pte;
+  logic      [PPN_W-1:0] pte_ppn;
+  logic      [PPN_W-1:0] gpa_page;
+
+  assign ctx       = cur_q.req.ctx;
+  assign attr      = cur_q.req.attr;
+  assign vpn       = PPN_W'(cur_q.req.vpn);
+  assign s1_active = (ctx.s1_mode != MODE_BARE);
+  assign g_active  = ctx.virt && (ctx.g_mode != MODE_BARE);
+  assign is_store  = (attr.access == ACCESS_STORE);
+  assign s1_top    = sst_top_level(ctx.s1_mode);
+  assign g_top     = sst_top_level(ctx.g_mode);
+  assign pte       = land_q.rd_data;
+  assign pte_ppn   = sst_pte_ppn(pte);
+  assign gpa_page  = cur_q.gpa[PA_W-1:OFFSET_W];
+
+  // ---------------------------------------------------------------------------
+  // Leaf assembly
+  // ---------------------------------------------------------------------------
+  sst_leaf_t             leaf;
+  logic      [PPN_W-1:0] s1_page;
+  logic      [ PA_W-1:0] s1_pte_gpa;
+  logic                  need_s1_ad;
+  logic                  need_g_ad;
+  logic                  walk_permitted;
+
+  assign s1_page = sst_compose_ppn(sst_pte_ppn(cur_q.s1_pte), cur_q.s1_pte_level, vpn);
+  assign s1_pte_gpa = sst_table_addr(
+      cur_q.s1_table, sst_table_index(vpn, cur_q.s1_level, 1'b0), 1'b0
+  );
+
+  always_comb begin
+    leaf = '0;
+
+    // first stage
+    if (s1_active) begin
+      leaf.s1_perm   = sst_pte_perm(cur_q.s1_pte);
+      leaf.s1_perm.g = cur_q.s1_pte[PTE_BIT_G] || cur_q.s1_global;
+      leaf.s1_level  = sst_level_e'(cur_q.s1_pte_level);
+      leaf.gppn      = s1_page;
+    end else begin
+      leaf.s1_perm  = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b1, g: 1'b0, a: 1'b1, d: 1'b1};
+      leaf.s1_level = sst_level_e'(cur_q.g_pte_level);
+      leaf.gppn     = vpn;
+    end
+
+    // G stage
+    if (g_active) begin
+      leaf.g_perm  = sst_pte_perm(cur_q.g_pte);
+      leaf.g_level = sst_level_e'(cur_q.g_pte_level);
+      leaf.ppn     = sst_compose_ppn(sst_pte_ppn(cur_q.g_pte), cur_q.g_pte_level, gpa_page);
+    end else begin
+      leaf.g_perm  = '1;
+      leaf.g_level = LEVEL_512G;
+      leaf.ppn     = s1_page;
+    end
+
+    leaf.level = (leaf.s1_level < leaf.g_level) ? leaf.s1_level : leaf.g_level;
+  end
+
+  assign walk_permitted = (sst_check_access(attr, ctx, leaf) == FAULT_NONE);
+  assign need_s1_ad     = s1_active && (!leaf.s1_perm.a || (is_store && !leaf.s1_perm.d));
+  assign need_g_ad      = g_active && (!leaf.g_perm.a || (is_store && !leaf.g_perm.d));
+
+  // ---------------------------------------------------------------------------
+  // Step decision
+  // ---------------------------------------------------------------------------
+  action_e                       action;
+  sst_step_kind_e                read_step;
+  logic           [    PA_W-1:0] read_addr;
+  sst_ad_target_e                ad_target;
+  sst_fault_e                    fault;
+  logic           [    PA_W-1:0] fault_gpa;
+  logic                          fault_implicit;
+  logic                          g_begin;
+  logic           [    PA_W-1:0] g_begin_gpa;
+  sst_g_goal_e                   g_begin_goal;
+  logic           [    PA_W-1:0] s1_next_addr;
+  logic           [   PTE_W-1:0] ad_pte;
+  logic           [   PTE_W-1:0] ad_mask;
+  logic           [AD_RETRY_W:0] ad_failures_next;
+  logic                          g_implicit;
+  logic                          g_pte_fault;
+  logic                          ptg_writable;
+  logic                          ptg_dirty;
+  logic           [    PA_W-1:0] g_fault_gpa;
+  sst_walk_ctx_t                 next;
+
+  assign g_implicit   = (cur_q.g_goal == GOAL_S1_TABLE);
+  assign ptg_writable = cur_q.ptg_pte[PTE_BIT_W];
+  assign ptg_dirty    = cur_q.ptg_pte[PTE_BIT_A] && cur_q.ptg_pte[PTE_BIT_D];
+
+  // G-stage PTE checks
+  always_comb begin
+    if (sst_pte_leaf(pte)) begin
+      g_pte_fault = sst_pte_bad(pte) || sst_ppn_misaligned(pte_ppn, cur_q.g_level) ||
+          !pte[PTE_BIT_U];
+    end else begin
+      g_pte_fault = sst_pte_bad(pte) || sst_pte_bad_table(pte, cur_q.g_level);
+    end
+  end
+
+  assign g_fault_gpa = g_implicit ? cur_q.gpa : {gpa_page, OFFSET_W'(0)};
+
+  // target of the current A/D update
+  always_comb begin
+    ad_pte = cur_q.ptg_pte;
+    unique case (cur_q.ad_target)
+      AD_S1:                     ad_pte = cur_q.s1_pte;
+      AD_G:                      ad_pte = cur_q.g_pte;
+      AD_PTG_READ, AD_PTG_WRITE: ad_pte = cur_q.ptg_pte;
+    endcase
+    ad_mask = PTE_W'(1 << PTE_BIT_A);
+    if ((cur_q.ad_target == AD_PTG_WRITE) || (is_store && (cur_q.ad_target != AD_PTG_READ))) begin
+      ad_mask[PTE_BIT_D] = 1'b1;
+    end
+  end
+
+  assign ad_failures_next = {1'b0, cur_q.ad_failures} + 1'b1;
+
+  always_comb begin
+    action         = ACT_RESULT;
+    read_step      = STEP_S1_PTE;
+    read_addr      = cur_q.mem_addr;
+    ad_target      = cur_q.ad_target;
+    fault          = FAULT_NONE;
+    fault_gpa      = '0;
+    fault_implicit = 1'b0;
+    g_begin        = 1'b0;
+    g_begin_gpa    = '0;
+    g_begin_goal   = GOAL_LEAF;
+    s1_next_addr   = '0;
+
+    case (cur_q.step)
+      // root of the first active stage
+      STEP_START: begin
+        s1_next_addr = sst_table_addr(ctx.s1_root, sst_table_index(vpn, s1_top, 1'b0), 1'b0);
+        if (s1_active && g_active) begin
+          g_begin      = 1'b1;
+          g_begin_gpa  = s1_next_addr;
+          g_begin_goal = GOAL_S1_TABLE;
+        end else if (s1_active) begin
+          action    = ACT_READ;
+          read_addr = s1_next_addr;
+        end else if (g_active) begin
+          g_begin      = 1'b1;
+          g_begin_gpa  = {vpn, OFFSET_W'(0)};
+          g_begin_goal = GOAL_LEAF;
+        end else begin
+          action = ACT_FINISH;
+        end
+      end
+
+      // first-stage PTE
+      STEP_S1_PTE: begin
+        s1_next_addr =
+            sst_table_addr(pte_ppn, sst_table_index(vpn, cur_q.s1_level - 2'd1, 1'b0), 1'b0);
+        if (land_q.rd_error) begin
+          fault = FAULT_ACCESS;
+        end else if (sst_pte_bad(pte)) begin
+          fault = FAULT_PAGE;
+        end else if (sst_pte_leaf(pte)) begin
+          if (sst_ppn_misaligned(pte_ppn, cur_q.s1_level)) begin
+            fault = FAULT_PAGE;
+          end else if (g_active) begin
+            g_begin      = 1'b1;
+            g_begin_gpa  = {sst_compose_ppn(pte_ppn, cur_q.s1_level, vpn), OFFSET_W'(0)};
+            g_begin_goal = GOAL_LEAF;
+          end else begin
+            action = ACT_FINISH;
+          end
+        end else if (sst_pte_bad_table(pte, cur_q.s1_level)) begin
+          fault = FAULT_PAGE;
+        end else if (g_active) begin
+          g_begin      = 1'b1;
+          g_begin_gpa  = s1_next_addr;
+          g_begin_goal = GOAL_S1_TABLE;
+        end else begin
+          action    = ACT_READ;
+          read_addr = s1_next_addr;
+        end
+      end
+
+      // G-stage PTE
+      STEP_G_PTE: begin
+        if (land_q.rd_error) begin
+          fault = FAULT_ACCESS;
+        end else if (g_pte_fault) begin
+          fault          = FAULT_GUEST_PAGE;
+          fault_gpa      = g_fault_gpa;
+          fault_implicit = g_implicit;
+        end else if (!sst_pte_leaf(pte)) begin
+          action = ACT_READ;
+          read_step = STEP_G_PTE;
+          read_addr =
+              sst_table_addr(pte_ppn, sst_table_index(gpa_page, cur_q.g_level - 2'd1, 1'b0), 1'b0);
+        end else if (!g_implicit) begin
+          action = ACT_FINISH;
+        end else if (!pte[PTE_BIT_R]) begin
+          // MXR never applies to the implicit read of a VS-stage PTE.
+          fault          = FAULT_GUEST_PAGE;
+          fault_gpa      = g_fault_gpa;
+          fault_implicit = 1'b1;
+        end else if (!pte[PTE_BIT_A] && cfg_hw_ad_enable) begin
+          action    = ACT_EXCL_READ;
+          ad_target = AD_PTG_READ;
+        end else if (!pte[PTE_BIT_A]) begin
+          fault          = FAULT_GUEST_PAGE;
+          fault_gpa      = g_fault_gpa;
+          fault_implicit = 1'b1;
+        end else begin
+          action    = ACT_READ;
+          read_addr = {sst_compose_ppn(pte_ppn, cur_q.g_level, gpa_page), cur_q.gpa[OFFSET_W-1:0]};
+        end
+      end
+
+      // permission of the walk's own access, then A/D
+      STEP_FINISH: begin
+        if (!walk_permitted || !cfg_hw_ad_enable || !(need_s1_ad || need_g_ad)) begin
+          action = ACT_RESULT;
+        end else if (need_s1_ad && g_active && !ptg_writable) begin
+          fault          = FAULT_GUEST_PAGE;
+          fault_gpa      = s1_pte_gpa;
+          fault_implicit = 1'b1;
+        end else if (need_s1_ad && g_active && !ptg_dirty) begin
+          action    = ACT_EXCL_READ;
+          ad_target = AD_PTG_WRITE;
+        end else if (need_s1_ad) begin
+          action    = ACT_EXCL_READ;
+          ad_target = AD_S1;
+        end else begin
+          action    = ACT_EXCL_READ;
+          ad_target = AD_G;
+        end
+      end
+
+      // Anything but A or D changed under us, so the walk starts again.
+      STEP_EXCL_READ: begin
+        if (land_q.rd_error) begin
+          fault = FAULT_ACCESS;
+        end else if (((pte ^ ad_pte) & ~PTE_AD_MASK) != '0) begin
+          action = (ad_failures_next >= {1'b0, cfg_ad_retry_limit}) ? ACT_REWALK : ACT_RESTART;
+        end else begin
+          action = ACT_EXCL_WRITE;
+        end
+      end
+
+      STEP_EXCL_WRITE: begin
+        case (land_q.wr_status)
+          MEM_WR_DONE: begin
+            if (cur_q.ad_target == AD_PTG_READ) begin
+              action = ACT_READ;
+              read_addr = {
+                sst_compose_ppn(sst_pte_ppn(cur_q.ptg_pte), cur_q.ptg_level, gpa_page),
+                cur_q.gpa[OFFSET_W-1:0]
+              };
+            end else begin
+              action = ACT_FINISH;
+            end
+          end
+          MEM_WR_EXCL_FAIL: begin
+            action = (ad_failures_next >= {1'b0, cfg_ad_retry_limit}) ? ACT_REWALK : ACT_EXCL_READ;
+          end
+          MEM_WR_ERROR: begin
+            fault = FAULT_ACCESS;
+          end
+          default: begin
+            fault = FAULT_ACCESS;
+          end
+        endcase
+      end
+
+      default: begin
+        fault = FAULT_ACCESS;
+      end
+    endcase
+
+    // start of a G-stage translation
+    if (g_begin) begin
+      if (sst_gpa_in_range(g_begin_gpa, ctx.g_mode)) begin
+        action = ACT_READ;
+        read_step = STEP_G_PTE;
+        read_addr = sst_table_addr(
+            ctx.g_root, sst_table_index(g_begin_gpa[PA_W-1:OFFSET_W], g_top, 1'b1), 1'b1);
+      end else begin
+        action = ACT_RESULT;
+        fault = FAULT_GUEST_PAGE;
+        fault_implicit = (g_begin_goal == GOAL_S1_TABLE);
+        fault_gpa = fault_implicit ? g_begin_gpa : {g_begin_gpa[PA_W-1:OFFSET_W], OFFSET_W'(0)};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next context
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    next = cur_q;
+
+    // position and leaves
+    unique case (cur_q.step)
+      STEP_START: begin
+        next.s1_level  = s1_top;
+        next.s1_table  = ctx.s1_root;
+        next.s1_global = 1'b0;
+      end
+      STEP_S1_PTE: begin
+        if (sst_pte_leaf(pte)) begin
+          next.s1_pte       = pte;
+          next.s1_pte_level = cur_q.s1_level;
+          next.s1_pte_addr  = cur_q.mem_addr;
+        end else begin
+          next.s1_level  = cur_q.s1_level - 2'd1;
+          next.s1_table  = pte_ppn;
+          next.s1_global = cur_q.s1_global || pte[PTE_BIT_G];
+        end
+      end
+      STEP_G_PTE: begin
+        if (!sst_pte_leaf(pte)) begin
+          next.g_level = cur_q.g_level - 2'd1;
+        end else if (g_implicit) begin
+          next.ptg_pte   = pte;
+          next.ptg_level = cur_q.g_level;
+          next.ptg_addr  = cur_q.mem_addr;
+        end else begin
+          next.g_pte       = pte;
+          next.g_pte_level = cur_q.g_level;
+          next.g_pte_addr  = cur_q.mem_addr;
+        end
+      end
+      STEP_EXCL_READ: begin
+        unique case (cur_q.ad_target)
+          AD_S1:                     next.s1_pte = pte | ad_mask;
+          AD_G:                      next.g_pte = pte | ad_mask;
+          AD_PTG_READ, AD_PTG_WRITE: next.ptg_pte = pte | ad_mask;
+        endcase
+      end
+      STEP_FINISH, STEP_EXCL_WRITE: ;
+    endcase
+
+    if (g_begin) begin
+      next.gpa     = g_begin_gpa;
+      next.g_goal  = g_begin_goal;
+      next.g_level = g_top;
+    end
+
+    if (action == ACT_RESTART || (action == ACT_EXCL_READ && cur_q.step == STEP_EXCL_WRITE)) begin
+      next.ad_failures = ad_failures_next[AD_RETRY_W-1:0];
+    end
+
+    // next memory access or step
+    next.ad_target = ad_target;
+    unique case (action)
+      ACT_READ: begin
+        next.step     = read_step;
+        next.mem_op   = MEM_READ;
+        next.mem_addr = read_addr;
+      end
+      ACT_EXCL_READ: begin
+        next.step   = STEP_EXCL_READ;
+        next.mem_op = MEM_READ_EXCL;
+        unique case (ad_target)
+          AD_S1:                     next.mem_addr = next.s1_pte_addr;
+          AD_G:                      next.mem_addr = next.g_pte_addr;
+          AD_PTG_READ, AD_PTG_WRITE: next.mem_addr = next.ptg_addr;
+        endcase
+      end
+      ACT_EXCL_WRITE: begin
+        next.step      = STEP_EXCL_WRITE;
+        next.mem_op    = MEM_WRITE_EXCL;
+        next.mem_wdata = pte | ad_mask;
+      end
+      ACT_FINISH:             next.step = STEP_FINISH;
+      ACT_RESTART:            next.step = STEP_START;
+      ACT_RESULT, ACT_REWALK: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    step_ctx_wb_valid  = valid_q;
+    step_ctx_wb_walker = walker_q;
+    step_ctx_wb        = next;
+    step_ctx_wb_state  = CTX_FREE;
+    unique case (action)
+      ACT_READ, ACT_EXCL_READ, ACT_EXCL_WRITE: step_ctx_wb_state = CTX_ISSUE;
+      ACT_FINISH, ACT_RESTART:                 step_ctx_wb_state = CTX_READY;
+      ACT_RESULT, ACT_REWALK:                  step_ctx_wb_state = CTX_FREE;
+    endcase
+
+    step_rsp_valid                 = valid_q && (action == ACT_RESULT || action == ACT_REWALK);
+    step_rsp                       = '0;
+    step_rsp.slice                 = cur_q.req.slice;
+    step_rsp.mshr                  = cur_q.req.mshr;
+    step_rsp.rewalk                = (action == ACT_REWALK);
+    step_rsp.result.fault          = fault;
+    step_rsp.result.fault_gpa      = fault_gpa;
+    step_rsp.result.fault_implicit = fault_implicit;
+    if (action == ACT_RESULT && fault == FAULT_NONE) step_rsp.result.leaf = leaf;
+  end
+
+endmodule

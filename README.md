@@ -1,0 +1,118 @@
+# Seedsnipe-TLB
+
+Seedsnipe-TLB is a two-stage address-translation subsystem for a cluster of
+RV64 cores running under a hypervisor: RISC-V Sv39 and Sv48, and VS-stage
+Sv39/Sv48 over G-stage Sv39x4/Sv48x4. It has two single-cycle L1 TLBs per
+core, a sliced shared L2 TLB, a pool of page-table walkers behind one AXI4
+master port, and (not yet built) a shootdown ring and an APB4 register block,
+all on one clock.
+
+```
+   core 0 .. N_CORES-1 (instruction and data lookup ports, fence port)
+      |            |                                  |
+  +--------+  +--------+                              |
+  | L1 I   |  | L1 D   |  x N_CORES   48 entries,     |
+  | TLB    |  | TLB    |              4 miss entries  |
+  +--------+  +--------+                              |
+      |  one request port per slice  ^ landing        |
+      v                              | registers      |
+  +-----------------------------------------------+   |
+  | request crossbar: hash, round robin, credits, |   |
+  | lookup and completion lanes                   |   |
+  +-----------------------------------------------+   |
+      |            |            |            |        |
+  +--------+  +--------+  +--------+  +--------+  +------------------+
+  | L2     |  | L2     |  | L2     |  | L2     |  | shootdown ring   |
+  | slice 0|  | slice 1|  | slice 2|  | slice 3|  | (not yet built)  |
+  +--------+  +--------+  +--------+  +--------+  +------------------+
+      |   walk requests and results    |
+  +-----------------------------------------------+   +--------------+
+  | walker pool: N_WALKERS contexts, one step     |   | APB4 regs    |
+  | pipeline, A/D exclusive updates               |   | (not yet     |
+  +-----------------------------------------------+   |  built)      |
+      |                                               +--------------+
+  +-----------------------------------------------+
+  | AXI4 master: 64-bit data, 2 IDs per walker    |
+  +-----------------------------------------------+
+```
+
+The interface specification is `doc/interface.rst`, and the design review
+table is `doc/design_review.rst`.
+
+## Features
+
+Built and tested:
+
+- L1 TLB (`rtl/l1`): 48 entries in flops, fully associative, 4 KiB to
+  512 GiB pages, lookup split over the request and response cycles, one
+  lookup every cycle, VS-stage permission faults on the hit channel, G-stage
+  faults and D-clear stores down the miss path, four miss entries with
+  same-page merging, retry when full, per-request permission checks at
+  completion, re-send of requests needing an A/D update, tag-vector
+  completions, flash invalidation by every fence type (driven only by the
+  unit test until the ring exists).
+- Request crossbar (`rtl/xbar`): slice hash on the 2 MiB page and VMID
+  (constant table for three slices), one request port per L1 and slice,
+  same-cycle round-robin grant, lookup and multicast completion lanes.
+- L2 slice (`rtl/l2`): 4 KiB array of 128 sets by 8 ways and superpage banks
+  of 32/16/16 sets by 4 ways behind 1R1W RAM wrappers, placement by
+  first-stage leaf size, a 32-entry context table keyed by mode, root, VMID
+  and G-stage root, a three-cycle lookup, 16 MSHRs merging misses of any L1,
+  retry when full, rewalk after an A/D retry limit, fills forwarded to a
+  lookup of the same set.
+- Walker pool (`rtl/walker`): see the known issues for the nested-walk
+  status.
+- AXI4 port (`rtl/axi`): two IDs per walker, single-beat reads and exclusive
+  writes, out-of-order read returns, SLVERR/DECERR and missing EXOKAY
+  reported as errors.
+- Murphi models of the shootdown protocol (`model/`), run by `make model`.
+
+## Building and testing
+
+The test command is:
+
+```
+make ci
+```
+
+`.ci/run` installs what is missing, runs `make ci` and prints the tally.
+Other targets:
+
+| Target       | What it runs                                                        |
+|--------------|---------------------------------------------------------------------|
+| `lint`       | Verilator `-Wall` and slang on the default and smallest builds      |
+| `elab`       | Yosys reads the default build: no latch, loop, undriven or multiply driven net |
+| `test`       | unit tests and top-level tests                                      |
+| `mutants`    | every row of `dv/mutants/table.tsv` (deliberate test bugs)          |
+| `model`      | both Murphi models with rumur (outside CI)                          |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, and rumur
+for the models.
+
+## Measured results
+
+Figures are filled in from the named targets' output.
+
+| Figure | Requirement | Measured | Target |
+|--------|-------------|----------|--------|
+
+## Known issues
+
+Features not yet built:
+
+- Shootdown ring, walk epochs and the slice invalidation engine: the fence
+  ports never accept a fence. The second invariant is checked only once the
+  ring lands, and the ring's directed tests from the model checks are not
+  written yet.
+- Register block: every APB access completes with `PSLVERR`,
+  `fault_irq` stays low, and the reset values of the enables and the A/D
+  retry limit (16) are used. No C register header exists yet.
+- Walk caches.
+
+Requirement conflicts and open points:
+
+- The 40-cycle L2-hit bound holds only for a miss whose L1 has no other
+  request waiting for the same slice. With one lookup per slice per cycle the
+  second to fourth miss of one L1 at one slice can wait longer; the general
+  bound is 40 cycles per earlier waiting request of that L1.
+- No synthesis or timing run of the whole block has been made.
