@@ -96,7 +96,7 @@ test: $(UNIT_CHECKS) $(TOP_CHECKS)
 # The table holds deliberate test bugs. A unit's rows join CI once its own
 # tests pass.
 MUTANT_UNITS    := $(shell awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/table.tsv | sort -u)
-MUTANT_UNITS_CI := l1 l2 xbar axi
+MUTANT_UNITS_CI := l1 xbar l2 walker axi
 MUTANT_CHECKS   := $(addprefix mutants-,$(MUTANT_UNITS_CI))
 
 mutants: $(addprefix mutants-,$(MUTANT_UNITS))
