@@ -67,9 +67,14 @@ Reset clears every valid bit, queue, MSHR, walk context, ring stage and
 register. While reset is asserted, and until the internal reset has ended, no
 port accepts a transfer: ``*_req_ready``, ``fence_core_req_ready`` and
 ``s_apb_pready`` are low, and ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_arvalid``, ``m_axi_rready`` and ``m_axi_bready`` are low. The first
-request presented when ready is high is accepted and translated like any
-other.
+``m_axi_arvalid``, ``m_axi_rready`` and ``m_axi_bready`` are low.
+
+The ready outputs come from flops that are set one cycle after the internal
+reset ends. Counting the first rising edge of ``clk`` at which ``rst_n`` is
+sampled high as edge 1, the internal reset ends at edge 2, and
+``*_req_ready``, ``m_axi_rready`` and ``m_axi_bready`` are high from edge 3
+on. A request presented in the cycle that follows edge 3 is the first one
+accepted, and it is translated like any other.
 
 Lookups and fences that are outstanding when reset is asserted are void. No
 response, completion or acknowledgment for them appears after reset. The
@@ -358,6 +363,12 @@ did not make (a store merged behind a load on a page with D clear, or any
 access behind a denied access on a page with A clear) is not completed. It is
 sent again as a miss of its own type and completes later. A completion never
 reports a fault that the request's own access would not raise.
+
+The first stage is checked before the guest-physical address is translated,
+so a request whose first-stage permission check fails gets a page fault even
+when the G-stage translation of that address would fault. A guest-page fault
+of that final translation is therefore given only to the requests that the
+first stage permits.
 
 Completions leave the L1 at most one per cycle.
 
