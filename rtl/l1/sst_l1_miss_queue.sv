@@ -281,17 +281,20 @@ module sst_l1_miss_queue
   // ---------------------------------------------------------------------------
   // Drain
   // ---------------------------------------------------------------------------
-  logic        [  L1_MISS-1:0] drain_grant;
-  logic                        drain_valid;
-  logic        [MISS_ID_W-1:0] drain_index;
-  sst_result_t                 drain_result;
-  sst_ctx_t                    drain_ctx;
-  sst_ctx_t                    drain_host_ctx;
-  logic        [   N_TAGS-1:0] drain_waiters;
-  logic        [   N_TAGS-1:0] drain_complete;
-  logic        [   N_TAGS-1:0] drain_stay;
-  logic        [   N_TAGS-1:0] drain_resend_tag;
-  sst_attr_t                   drain_resend_attr;
+  logic            [  L1_MISS-1:0] drain_grant;
+  logic                            drain_valid;
+  logic            [MISS_ID_W-1:0] drain_index;
+  sst_result_t                     drain_result;
+  sst_ctx_t                        drain_ctx;
+  sst_ctx_t                        drain_host_ctx;
+  logic            [   N_TAGS-1:0] drain_waiters;
+  logic            [   N_TAGS-1:0] drain_complete;
+  logic                            drain_final_guest_fault;
+  logic                            drain_cpl_valid;
+  sst_completion_t                 drain_cpl;
+  logic            [   N_TAGS-1:0] drain_stay;
+  logic            [   N_TAGS-1:0] drain_resend_tag;
+  sst_attr_t                       drain_resend_attr;
 
   sst_rr_arbiter #(
       .N(L1_MISS)
@@ -309,25 +312,29 @@ module sst_l1_miss_queue
   assign drain_ctx     = ctx_q[drain_index];
   assign drain_waiters = waiters_q[drain_index];
 
-  // same context with the G stage taken out, to tell which stage lacks A or D
+  // same context with the G stage taken out, for the VS-only verdict
   always_comb begin
     drain_host_ctx      = drain_ctx;
     drain_host_ctx.virt = 1'b0;
   end
 
+  assign drain_final_guest_fault = drain_result.fault == FAULT_GUEST_PAGE
+                                && !drain_result.fault_implicit
+                                && drain_ctx.s1_mode != MODE_BARE;
+
   // each waiter checked with its own access
   always_comb begin
-    l1_core_cpl       = '0;
-    l1_core_cpl.ppn   = drain_result.leaf.ppn;
-    l1_core_cpl.level = drain_result.leaf.level;
-    drain_complete    = '0;
-    drain_stay        = '0;
+    drain_cpl       = '0;
+    drain_cpl.ppn   = drain_result.leaf.ppn;
+    drain_cpl.level = drain_result.leaf.level;
+    drain_complete  = '0;
+    drain_stay      = '0;
     if (drain_result.fault != FAULT_NONE) begin
-      l1_core_cpl.fault_gpa      = drain_result.fault_gpa;
-      l1_core_cpl.fault_implicit = drain_result.fault_implicit;
+      drain_cpl.fault_gpa      = drain_result.fault_gpa;
+      drain_cpl.fault_implicit = drain_result.fault_implicit;
     end else begin
-      l1_core_cpl.fault_gpa      = {drain_result.leaf.gppn, OFFSET_W'(0)};
-      l1_core_cpl.fault_implicit = 1'b0;
+      drain_cpl.fault_gpa      = {drain_result.leaf.gppn, OFFSET_W'(0)};
+      drain_cpl.fault_implicit = 1'b0;
     end
     for (int unsigned tag = 0; tag < N_TAGS; tag++) begin
       sst_fault_e verdict;
@@ -336,6 +343,14 @@ module sst_l1_miss_queue
       s1_ad_missing = 1'b0;
       if (drain_result.fault != FAULT_NONE) begin
         verdict = drain_result.fault;
+
+        // The first stage is checked before the final GPA is translated, so a
+        // waiter that its own VS-stage leaf denies takes the page fault.
+        if (drain_final_guest_fault && sst_check_access(
+                tag_attr_q[tag], drain_host_ctx, drain_result.leaf
+            ) != FAULT_NONE) begin
+          verdict = FAULT_PAGE;
+        end
       end else begin
         verdict = sst_check_access(tag_attr_q[tag], drain_ctx, drain_result.leaf);
         if (verdict == FAULT_NONE && !sst_ad_ok(
@@ -350,12 +365,24 @@ module sst_l1_miss_queue
         end
       end
       drain_complete[tag] = drain_waiters[tag] && !drain_stay[tag];
-      if (drain_complete[tag]) l1_core_cpl.fault[tag] = verdict;
+      if (drain_complete[tag]) drain_cpl.fault[tag] = verdict;
     end
-    l1_core_cpl.tags = drain_complete;
+    drain_cpl.tags = drain_complete;
   end
 
-  assign l1_core_cpl_valid = drain_valid && (|drain_complete);
+  assign drain_cpl_valid = drain_valid && (|drain_complete);
+
+  // The completion leaves from flops, one cycle after the drain, to meet the
+  // output delay budget of the completion port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_core_cpl_valid <= 1'b0;
+      l1_core_cpl       <= '0;
+    end else begin
+      l1_core_cpl_valid <= drain_cpl_valid;
+      if (drain_cpl_valid) l1_core_cpl <= drain_cpl;
+    end
+  end
 
   // A waiter that still needs A or D is sent again with its own attributes.
   // Otherwise a request that joined during the drain goes out with its own.

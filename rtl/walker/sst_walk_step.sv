@@ -454,6 +454,19 @@ module sst_walk_step
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // VS-stage leaf of a nested walk whose final G-stage translation faults. The
+  // L1 checks every waiter's first stage against it, because that check comes
+  // before the guest-page fault.
+  sst_perm_t final_s1_perm;
+  logic      final_g_fault;
+
+  assign final_g_fault = s1_active && g_active && fault == FAULT_GUEST_PAGE && !fault_implicit;
+
+  always_comb begin
+    final_s1_perm   = sst_pte_perm(next.s1_pte);
+    final_s1_perm.g = next.s1_pte[PTE_BIT_G] || next.s1_global;
+  end
+
   always_comb begin
     step_ctx_wb_valid  = valid_q;
     step_ctx_wb_walker = walker_q;
@@ -473,7 +486,12 @@ module sst_walk_step
     step_rsp.result.fault          = fault;
     step_rsp.result.fault_gpa      = fault_gpa;
     step_rsp.result.fault_implicit = fault_implicit;
-    if (action == ACT_RESULT && fault == FAULT_NONE) step_rsp.result.leaf = leaf;
+    if (action == ACT_RESULT && fault == FAULT_NONE) begin
+      step_rsp.result.leaf = leaf;
+    end else if (action == ACT_RESULT && final_g_fault) begin
+      step_rsp.result.leaf.s1_perm  = final_s1_perm;
+      step_rsp.result.leaf.s1_level = sst_level_e'(next.s1_pte_level);
+    end
   end
 
 endmodule

@@ -15,6 +15,9 @@ module tb_l1
   localparam int unsigned BULK_PAGES = 80;
   localparam longint RANDOM_RUN = 200000;
 
+  // the slice answers a hit in the third cycle after its grant
+  localparam int unsigned SLICE_HIT_DELAY = 3;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -83,6 +86,7 @@ module tb_l1
     logic [VPN_W-1:0] offsets[2];
     int               offset_count;
     bit               bulk;
+    bit               g_fault;
   } mapping_t;
 
   typedef struct {
@@ -200,6 +204,8 @@ module tb_l1
   int                             cover_drain_join;
   int                             cover_guest_ad;
   int                             cover_slow_keep;
+  int                             cover_vs_denied;
+  int                             cover_vs_permitted;
 
   task automatic fail(string message);
     $fatal(1, "cycle %0d: %s", cycle, message);
@@ -257,6 +263,19 @@ module tb_l1
     if (!s1_pass) return FAULT_PAGE;
     if (!g_pass) return FAULT_GUEST_PAGE;
     return FAULT_NONE;
+  endfunction
+
+  // A guest-page fault of the final translation reaches only the requests
+  // that their own first stage permits.
+  function automatic sst_fault_e walk_fault_verdict(sst_attr_t attr, sst_ctx_t ctx,
+                                                    sst_result_t result);
+    sst_ctx_t first_stage;
+    if (result.fault != FAULT_GUEST_PAGE || result.fault_implicit) return result.fault;
+    if (ctx.s1_mode == MODE_BARE) return result.fault;
+    first_stage      = ctx;
+    first_stage.virt = 1'b0;
+    if (model_verdict(attr, first_stage, result.leaf) == FAULT_PAGE) return FAULT_PAGE;
+    return FAULT_GUEST_PAGE;
   endfunction
 
   function automatic bit s1_ad_pass(sst_access_e access, sst_ctx_t ctx, sst_leaf_t leaf);
@@ -409,6 +428,7 @@ module tb_l1
     map.offsets[1]   = VPN_W'(offset_b);
     map.offset_count = offset_count;
     map.bulk         = bulk;
+    map.g_fault      = 1'b0;
     maps.push_back(map);
   endfunction
 
@@ -453,13 +473,26 @@ module tb_l1
       rsp.result.fault = FAULT_PAGE;
       return rsp;
     end
+    offset = request.vpn - maps[index].base;
+
+    // a fault of the final G-stage translation carries the VS-stage leaf
+    if (maps[index].g_fault) begin
+      rsp.result.fault         = FAULT_GUEST_PAGE;
+      rsp.result.fault_gpa     = {maps[index].gppn + PPN_W'(offset), 12'b0};
+      rsp.result.leaf.s1_perm  = maps[index].s1_perm;
+      rsp.result.leaf.s1_level = maps[index].s1_level;
+      return rsp;
+    end
     if ($urandom_range(0, 99) < fault_pct) begin
       rsp.result.fault          = sst_fault_e'($urandom_range(1, 3));
       rsp.result.fault_gpa      = PA_W'({$urandom(), $urandom()});
       rsp.result.fault_implicit = $urandom_range(0, 1);
+      if (rsp.result.fault == FAULT_GUEST_PAGE && !rsp.result.fault_implicit) begin
+        rsp.result.leaf.s1_perm  = maps[index].s1_perm;
+        rsp.result.leaf.s1_level = maps[index].s1_level;
+      end
       return rsp;
     end
-    offset                   = request.vpn - maps[index].base;
     rsp.result.leaf.ppn      = maps[index].ppn + PPN_W'(offset);
     rsp.result.leaf.gppn     = maps[index].gppn + PPN_W'(offset);
     rsp.result.leaf.level    = maps[index].level;
@@ -524,6 +557,7 @@ module tb_l1
     pending_now.valid = 1'b0;
     loose             = 1'b0;
     budget_tag        = -1;
+    cpl_due           = 1'b0;
   endtask
 
   // ===========================================================================
@@ -754,7 +788,8 @@ module tb_l1
         groups[index].sent     = 1'b1;
         landing.entry          = int'(request.entry);
         landing.due            = cycle + $urandom_range(delay_min, delay_max);
-        landing.rsp            = respond(request);
+        if (landing.due < cycle + SLICE_HIT_DELAY) landing.due = cycle + SLICE_HIT_DELAY;
+        landing.rsp = respond(request);
         landings.push_back(landing);
       end
     end
@@ -796,8 +831,15 @@ module tb_l1
   // ===========================================================================
   // Drain and completion check
   // ===========================================================================
-  model_entry_t drained_entry;
-  bit           drained_install;
+  model_entry_t              drained_entry;
+  bit                        drained_install;
+
+  // drain decision awaiting its registered completion
+  bit                        cpl_due;
+  logic         [N_TAGS-1:0] cpl_due_tags;
+  sst_fault_e                cpl_due_verdicts[N_TAGS];
+  sst_result_t               cpl_due_result;
+  sst_ctx_t                  cpl_due_ctx;
 
   task automatic observe_drain();
     int                       entry;
@@ -806,20 +848,16 @@ module tb_l1
     logic        [N_TAGS-1:0] must;
     logic        [N_TAGS-1:0] may;
     logic        [N_TAGS-1:0] actual;
-    sst_fault_e               verdicts   [N_TAGS];
-    bit                       guest_seen;
+    sst_fault_e               verdicts[N_TAGS];
     drained_install = 1'b0;
-    if (!dut.u_miss_queue.drain_valid) begin
-      if (l1_core_cpl_valid) fail("completion without a drain");
-      return;
-    end
+    cpl_due         = 1'b0;
+    if (!dut.u_miss_queue.drain_valid) return;
     entry = int'(dut.u_miss_queue.drain_index);
     index = group_of_entry(entry);
     if (index < 0 || !groups[index].landed) fail($sformatf("drain of entry %0d not landed", entry));
     result = groups[index].result;
     must   = '0;
     may    = '0;
-    guest_seen = 1'b0;
     for (int tag = 0; tag < N_TAGS; tag++) begin
       verdicts[tag] = FAULT_NONE;
       if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
@@ -828,7 +866,7 @@ module tb_l1
         bit stays;
         stays = 1'b0;
         if (result.fault != FAULT_NONE) begin
-          verdicts[tag] = result.fault;
+          verdicts[tag] = walk_fault_verdict(tag_attr[tag], groups[index].ctx, result);
         end else begin
           verdicts[tag] = model_verdict(tag_attr[tag], groups[index].ctx, result.leaf);
           if (verdicts[tag] == FAULT_NONE) begin
@@ -852,55 +890,17 @@ module tb_l1
         end
       end
     end
-    actual = l1_core_cpl_valid ? l1_core_cpl.tags : '0;
+    // The drain picks among the tags that may complete, and the completion
+    // port must then present exactly that choice in the next cycle.
+    actual = dut.u_miss_queue.drain_cpl_valid ? dut.u_miss_queue.drain_cpl.tags : '0;
     if ((actual & ~may) != '0 || (must & ~actual) != '0) begin
       fail($sformatf("completion tags %h, expected %h (may %h)", actual, must, may));
     end
-    for (int tag = 0; tag < N_TAGS; tag++) begin
-      if (actual[tag]) begin
-        if (l1_core_cpl.fault[tag] != verdicts[tag]) begin
-          fail($sformatf(
-               "tag %0d completed with %s, expected %s",
-               tag,
-               l1_core_cpl.fault[tag].name(),
-               verdicts[tag].name()
-               ));
-        end
-        if (verdicts[tag] == FAULT_GUEST_PAGE) guest_seen = 1'b1;
-        if (verdicts[tag] == FAULT_GUEST_PAGE && result.fault == FAULT_NONE) cover_guest_cpl++;
-        if (verdicts[tag] == FAULT_PAGE && result.fault == FAULT_NONE) cover_page_cpl++;
-        if (verdicts[tag] == FAULT_GUEST_PAGE && result.fault == FAULT_NONE && model_verdict(
-                tag_attr[tag], groups[index].ctx, result.leaf
-            ) == FAULT_NONE) begin
-          cover_guest_ad++;
-        end
-        tag_busy[tag] = 1'b0;
-        if (budget_tag == tag) begin
-          if (cycle - budget_tag_cycle != 6) begin
-            fail($sformatf("idle L2 hit completed after %0d cycles", cycle - budget_tag_cycle));
-          end
-          cover_budget++;
-          budget_tag = -1;
-        end
-      end
-    end
-    if (actual != '0) begin
-      if (result.fault != FAULT_NONE) begin
-        cover_result_fault++;
-        if (l1_core_cpl.fault_gpa != result.fault_gpa
-            || l1_core_cpl.fault_implicit != result.fault_implicit) begin
-          fail("fault GPA of a walk fault");
-        end
-      end else begin
-        if (l1_core_cpl.ppn != result.leaf.ppn || l1_core_cpl.level != result.leaf.level) begin
-          fail("completion ppn or level");
-        end
-        if (guest_seen && (l1_core_cpl.fault_gpa != {result.leaf.gppn, 12'b0}
-                           || l1_core_cpl.fault_implicit)) begin
-          fail("guest-page fault GPA of a completion");
-        end
-      end
-    end
+    cpl_due          = (actual != '0);
+    cpl_due_tags     = actual;
+    cpl_due_verdicts = verdicts;
+    cpl_due_result   = result;
+    cpl_due_ctx      = groups[index].ctx;
 
     // install and entry update
     if (result.fault == FAULT_NONE && s1_ad_pass(
@@ -926,6 +926,75 @@ module tb_l1
       groups[index].eligible_max = cycle + 1;
       cover_resend++;
     end
+  endtask
+
+  // registered completion, one cycle after its drain
+  task automatic check_completion();
+    bit guest_seen;
+    if (!cpl_due) begin
+      if (l1_core_cpl_valid) fail("completion without a drain in the previous cycle");
+      return;
+    end
+    if (!l1_core_cpl_valid || l1_core_cpl.tags != cpl_due_tags) begin
+      fail($sformatf(
+           "completion tags %h, drained %h", l1_core_cpl_valid ? l1_core_cpl.tags : '0, cpl_due_tags
+           ));
+    end
+    guest_seen = 1'b0;
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      if (cpl_due_tags[tag]) begin
+        if (l1_core_cpl.fault[tag] != cpl_due_verdicts[tag]) begin
+          fail($sformatf(
+               "tag %0d completed with %s, expected %s",
+               tag,
+               l1_core_cpl.fault[tag].name(),
+               cpl_due_verdicts[tag].name()
+               ));
+        end
+        if (cpl_due_verdicts[tag] == FAULT_GUEST_PAGE) guest_seen = 1'b1;
+        if (cpl_due_verdicts[tag] == FAULT_GUEST_PAGE && cpl_due_result.fault == FAULT_NONE) begin
+          cover_guest_cpl++;
+        end
+        if (cpl_due_verdicts[tag] == FAULT_PAGE && cpl_due_result.fault == FAULT_NONE) begin
+          cover_page_cpl++;
+        end
+        if (cpl_due_verdicts[tag] == FAULT_GUEST_PAGE && cpl_due_result.fault == FAULT_NONE
+            && model_verdict(
+                tag_attr[tag], cpl_due_ctx, cpl_due_result.leaf
+            ) == FAULT_NONE) begin
+          cover_guest_ad++;
+        end
+        if (cpl_due_result.fault == FAULT_GUEST_PAGE && !cpl_due_result.fault_implicit) begin
+          if (cpl_due_verdicts[tag] == FAULT_PAGE) cover_vs_denied++;
+          else cover_vs_permitted++;
+        end
+        tag_busy[tag] = 1'b0;
+        if (budget_tag == tag) begin
+          if (cycle - budget_tag_cycle != 6) begin
+            fail($sformatf("idle L2 hit completed after %0d cycles", cycle - budget_tag_cycle));
+          end
+          cover_budget++;
+          budget_tag = -1;
+        end
+      end
+    end
+    if (cpl_due_result.fault != FAULT_NONE) begin
+      cover_result_fault++;
+      if (l1_core_cpl.fault_gpa != cpl_due_result.fault_gpa
+          || l1_core_cpl.fault_implicit != cpl_due_result.fault_implicit) begin
+        fail("fault GPA of a walk fault");
+      end
+    end else begin
+      if (l1_core_cpl.ppn != cpl_due_result.leaf.ppn
+          || l1_core_cpl.level != cpl_due_result.leaf.level) begin
+        fail("completion ppn or level");
+      end
+      if (guest_seen && (l1_core_cpl.fault_gpa != {cpl_due_result.leaf.gppn, 12'b0}
+                         || l1_core_cpl.fault_implicit)) begin
+        fail("guest-page fault GPA of a completion");
+      end
+    end
+    cpl_due = 1'b0;
   endtask
 
   task automatic observe_fence();
@@ -1108,6 +1177,7 @@ module tb_l1
       check_response();
       evaluate_request();
       observe_grants();
+      check_completion();
       observe_drain();
       observe_fence();
       observe_landings();
@@ -1179,8 +1249,8 @@ module tb_l1
     ready_pct = 100;
     retry_pct = 0;
     fault_pct = 0;
-    delay_min = 4;
-    delay_max = 4;
+    delay_min = SLICE_HIT_DELAY;
+    delay_max = SLICE_HIT_DELAY;
   endtask
 
   int special_dirty[2];
@@ -1191,6 +1261,7 @@ module tb_l1
   int special_g_dirty;
   int special_g_access;
   int special_keeper;
+  int special_final_guest;
 
   task automatic build_world();
     int count;
@@ -1248,6 +1319,10 @@ module tb_l1
     maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
     maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 0, d: 0};
     special_g_access = maps.size() - 1;
+    add_mapping(3, 'h39, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 0, x: 1, u: 0, g: 0, a: 1, d: 0};
+    maps[maps.size()-1].g_fault = 1'b1;
+    special_final_guest = maps.size() - 1;
 
     // bulk pages to force replacement
     for (int index = 0; index < BULK_PAGES; index++) begin
@@ -1354,6 +1429,19 @@ module tb_l1
     wait_idle(300);
     if (cover_guest_cpl == 0 || cover_slow == 0) fail("G-stage fault path not reached");
 
+    // final G-stage fault, merged load and store in both orders, W clear in the VS leaf
+    delay_min = 8;
+    delay_max = 10;
+    directed_q.push_back(request_to(special_final_guest, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_final_guest, 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_final_guest, 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_final_guest, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    if (cover_vs_permitted < 2 || (!INSTRUCTION && cover_vs_denied < 2)) begin
+      fail("first-stage check on a final G-stage fault not reached");
+    end
+
     // stores keep hitting a D-clear entry while the miss that sets D drains
     directed_q.push_back(request_to(special_keeper, 0, ACCESS_LOAD, PRIV_S));
     wait_idle(300);
@@ -1428,7 +1516,7 @@ module tb_l1
     ready_pct        = 70;
     retry_pct        = 10;
     fault_pct        = 5;
-    delay_min        = 4;
+    delay_min        = SLICE_HIT_DELAY;
     delay_max        = 25;
     fence_pct        = 8;
     target_fence_pct = 3;
@@ -1473,6 +1561,8 @@ module tb_l1
              cover_fence_kind[0], cover_fence_kind[1], cover_fence_kind[2], cover_fence_kind[3],
              cover_fence_kind[4], cover_fence_kind[5], cover_fence_kind[6], cover_fence_removed,
              cover_fence_fill);
+    $display("final G-stage faults given as page faults %0d, as guest-page faults %0d",
+             cover_vs_denied, cover_vs_permitted);
     $display("address faults %0d, full queue %0d, hits after replacement %0d, first-cycle %0d",
              cover_address_fault, cover_full, cover_loose_hit, cover_reset_first);
 

@@ -237,11 +237,17 @@ module tb_walker
   function automatic void check_result(walk_item item, model_out_t got);
     model_out_t expect_out;
     bit         ok;
+    bit         leaf_checked;
+
+    // the leaf is returned with every result except a rewalk and the faults
+    // that end the walk before the final guest-physical address is translated
+    leaf_checked = !got.rewalk && (got.fault == FAULT_NONE
+                                   || (got.fault == FAULT_GUEST_PAGE && !got.fault_implicit));
     if (exact_mode) begin
       expect_out = item.pre;
       ok = (got.rewalk == expect_out.rewalk) && (got.fault == expect_out.fault)
         && (got.fault_gpa == expect_out.fault_gpa) && (got.fault_implicit == expect_out.fault_implicit)
-        && (got.rewalk || got.fault != FAULT_NONE || got.leaf == expect_out.leaf);
+        && (!leaf_checked || got.leaf == expect_out.leaf);
     end else if (got.rewalk) begin
       expect_out = item.pre;
       ok = item.updates.size() > 0 && got.fault == FAULT_NONE;
@@ -261,7 +267,7 @@ module tb_walker
       masked_expect.g_perm.d  = 0;
       ok = !expect_out.rewalk && (got.fault == expect_out.fault) && (got.fault_gpa == expect_out.fault_gpa)
         && (got.fault_implicit == expect_out.fault_implicit)
-        && (got.fault != FAULT_NONE
+        && (!leaf_checked
             || ((masked_got == masked_expect)
                 && ad_between(item.pre.leaf.s1_perm, got.leaf.s1_perm, expect_out.leaf.s1_perm)
                 && ad_between(item.pre.leaf.g_perm, got.leaf.g_perm, expect_out.leaf.g_perm)));
@@ -640,6 +646,34 @@ module tb_walker
     run_one("sv48/sv48x4 512g over 1g", ctx, 'h8_0008_0123, ACCESS_LOAD, FAULT_NONE, item);
     run_one("sv48/sv48x4 512g, GPA unmapped", ctx, 'h8_0400_0000, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
     if (item.got.fault_implicit || item.got.fault_gpa != 56'h400_0000 << 12) $fatal(1, "leaf GPF report");
+    if (item.got.leaf.s1_perm != '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 1, d: 1} || item.got.leaf.s1_level != LEVEL_512G) begin
+      $fatal(1, "VS leaf of a 512g final GPF");
+    end
+
+    // Final G-stage faults under a VS leaf that denies the store. The walk
+    // reports the guest-page fault with the VS leaf, and the L1 decides.
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h7_0000_0011, 0, make_pte('hc_0300, V | R | X | A)));
+    run_one("final G PTE invalid, VS leaf W clear", ctx, 'h7_0000_0011, ACCESS_STORE, FAULT_GUEST_PAGE, item);
+    if (item.got.fault_implicit || item.got.fault_gpa != 56'hc_0300 << 12
+        || item.got.leaf.s1_perm != '{r: 1, w: 0, x: 1, u: 0, g: 0, a: 1, d: 0}
+        || item.got.leaf.s1_level != LEVEL_4K) begin
+      $fatal(1, "VS leaf of a final GPF");
+    end
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'hc_0202, 0, make_pte('h30_0757, LEAF_RWX)));
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h7_0000_0012, 0, make_pte('hc_0202, V | R | X | U | A)));
+    run_one("final G leaf U clear, VS leaf user", ctx, 'h7_0000_0012, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+    if (item.got.fault_implicit || item.got.leaf.s1_perm != '{r: 1, w: 0, x: 1, u: 1, g: 0, a: 1, d: 0}) begin
+      $fatal(1, "VS leaf of a final GPF on a G leaf with U clear");
+    end
+
+    // The final GPA is translated even when the VS leaf denies the walk's own
+    // access, because merged requests of other types need the translation.
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h7_0000_0013, 0, make_pte('hc_0200, V | R | X | A)));
+    run_one("VS leaf denies the store, G translated", ctx, 'h7_0000_0013, ACCESS_STORE, FAULT_NONE, item);
+    if (item.got.leaf.ppn != PPN_W'('h30_0755) || !item.got.leaf.g_perm.w || item.got.leaf.s1_perm.w
+        || item.got.leaf.s1_perm.d) begin
+      $fatal(1, "G translation under a denying VS leaf");
+    end
 
     // implicit faults, with the guest tables on 4 KiB G pages
     begin

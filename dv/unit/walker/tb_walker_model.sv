@@ -407,9 +407,17 @@ package tb_walker_model_pkg;
         gpa_page = vpn;
       end
 
-      // G stage of the final address
+      // G stage of the final address. Its guest-page fault carries the VS-stage
+      // leaf, because each request's first-stage check comes before it.
       if (g_active) begin
-        if (!g_walk(ctx, gpa_page << 12, 0)) return out;
+        if (!g_walk(ctx, gpa_page << 12, 0)) begin
+          if (s1_active && out.fault == FAULT_GUEST_PAGE) begin
+            out.leaf.s1_perm   = perm_of(s1_leaf);
+            out.leaf.s1_perm.g = s1_leaf[5] | global_bit;
+            out.leaf.s1_level  = sst_level_e'(s1_level);
+          end
+          return out;
+        end
         g_final       = g_leaf;
         g_final_level = g_leaf_level;
         g_final_addr  = g_leaf_addr;
