@@ -1,0 +1,610 @@
+// =============================================================================
+// sst_tb_pkg.sv : top-level testbench environment and scoreboard
+// =============================================================================
+
+package sst_tb_pkg;
+
+  import sst_pkg::*;
+  import sst_ref_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Common types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned N_PORTS     = 2 * MAX_CORES;
+  localparam int unsigned PORT_INST   = 0;
+  localparam int unsigned PORT_DATA   = 1;
+  localparam int unsigned ERROR_PRINT = 24;
+  localparam int unsigned PTE_A_BIT   = 6;
+  localparam int unsigned PTE_D_BIT   = 7;
+
+  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  typedef logic [PA_W-1:0] sst_tb_addr_t;
+
+  // Expected outcome of one request
+  typedef struct {
+    sst_fault_e       fault;
+    logic [PPN_W-1:0] ppn;
+    sst_level_e       level;
+    logic [PA_W-1:0]  fault_gpa;
+    logic             fault_implicit;
+  } sst_tb_outcome_t;
+
+  typedef struct {
+    sst_lookup_req_t req;
+    longint          not_before;
+  } sst_tb_stimulus_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI memory model knobs and counters
+  // ---------------------------------------------------------------------------
+  class sst_tb_axi_knobs;
+    int unsigned  ready_percent   = 100;
+    int unsigned  latency_min     = 1;
+    int unsigned  latency_max     = 1;
+    longint       reads;
+    longint       writes;
+    longint       exclusive_reads;
+    longint       exclusive_fails;
+    longint       errors_injected;
+
+    // competing writer
+    sst_tb_addr_t competitor_addr;
+    int           competitor_count;
+    longint       competitor_writes;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Outstanding request record
+  // ---------------------------------------------------------------------------
+  class sst_tb_request;
+    int unsigned     core;
+    int unsigned     port;
+    sst_lookup_req_t req;
+    longint          serial;
+    longint          accept_cycle;
+    logic            missed;
+    int unsigned     slice;
+    int unsigned     ahead;
+    longint          reads_at_accept;
+  endclass
+
+  // Stale translation left by a page-table edit, cleared by its fence
+  class sst_tb_stale;
+    sst_lookup_req_t req;
+    sst_tb_outcome_t outcome;
+    int unsigned     fence_core;
+    longint          fence_serial;
+    longint          ack_cycle;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  class sst_tb_env;
+
+    // build
+    int unsigned n_cores   = MAX_CORES;
+    int unsigned n_slices  = MAX_SLICES;
+    int unsigned n_walkers = MAX_WALKERS;
+
+    // shared state
+    sst_ref_memory   memory;
+    sst_ref_model    model;
+    sst_tb_axi_knobs axi;
+    longint          cycle;
+    int unsigned     reset_age;
+    int unsigned     release_edges;
+    bit              ready_seen   [N_PORTS];
+    int unsigned     errors;
+    int unsigned     errors_printed;
+    longint          serial;
+
+    // checks that wait for the shootdown ring
+    bit              fence_armed;
+    longint          ready_error_cycle = -1;
+    bit              hw_ad_enable = 1'b1;
+
+    // ---------------------------------------------------------------------
+    // Port state
+    // ---------------------------------------------------------------------
+    sst_tb_request    outstanding  [N_PORTS][N_TAGS];
+    sst_tb_stimulus_t stimulus     [N_PORTS][$];
+    sst_tb_stimulus_t retry_queue  [N_PORTS][$];
+    logic             presented    [N_PORTS];
+    logic             hit_due      [N_PORTS];
+    logic [TAG_W-1:0] hit_due_tag  [N_PORTS];
+    int unsigned      issue_percent = 100;
+    bit               port_enable  [N_PORTS];
+
+    // ---------------------------------------------------------------------
+    // Statistics
+    // ---------------------------------------------------------------------
+    longint hits;
+    longint misses;
+    longint retries;
+    longint faults;
+    longint completions;
+    longint accepted;
+    longint accepted_by_port [N_PORTS];
+    longint access_faults;
+    int     latency_holding [$];
+    int     latency_general [$];
+    int     latency_general_ahead [$];
+    longint latency_contaminated;
+    longint ad_checks;
+
+    // ---------------------------------------------------------------------
+    // Fence state
+    // ---------------------------------------------------------------------
+    sst_fence_t  fence_queue   [MAX_CORES][$];
+    logic        fence_busy    [MAX_CORES];
+    longint      fence_issue   [MAX_CORES];
+    longint      fence_serial  [MAX_CORES];
+    longint      fence_acks;
+    int          fence_latency [$];
+    sst_tb_stale stale         [$];
+
+    function new();
+      axi    = new();
+      memory = new();
+      model  = new(memory);
+      foreach (port_enable[p]) port_enable[p] = 1'b1;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Error reporting
+    // ---------------------------------------------------------------------
+    function void error(string message);
+      errors++;
+      errors_printed++;
+      if (errors_printed <= ERROR_PRINT) $display("ERROR %0d @%0d: %s", errors, cycle, message);
+      if (errors_printed == ERROR_PRINT) $display("ERROR further errors are counted only");
+    endfunction
+
+    function string req_string(sst_lookup_req_t req);
+      return $sformatf("va %h acc %0d priv %0d sum %0b mxr %0b/%0b virt %0b s1 %0d asid %h root %h g %0d vmid %h groot %h",
+                       req.va, req.attr.access, req.attr.priv, req.attr.s1_sum, req.attr.s1_mxr,
+                       req.attr.g_mxr, req.ctx.virt, req.ctx.s1_mode, req.ctx.asid, req.ctx.s1_root,
+                       req.ctx.g_mode, req.ctx.vmid, req.ctx.g_root);
+    endfunction
+
+    function string outcome_string(sst_tb_outcome_t outcome);
+      return $sformatf("fault %0d ppn %h level %0d gpa %h implicit %0b", outcome.fault, outcome.ppn,
+                       outcome.level, outcome.fault_gpa, outcome.fault_implicit);
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Memory access
+    // ---------------------------------------------------------------------
+    function logic [63:0] memory_read(sst_tb_addr_t addr);
+      return memory.read(addr);
+    endfunction
+
+    function void memory_write(sst_tb_addr_t addr, logic [63:0] data);
+      memory.write(addr, data);
+    endfunction
+
+    // Each block write may only set A or D on a PTE that some live request's
+    // own access allows.
+    function void block_write(sst_tb_addr_t addr, logic [63:0] old_data, logic [63:0] new_data, longint now);
+      logic [63:0] set_bits;
+      logic [63:0] ad_mask;
+      bit          allowed;
+
+      ad_mask  = (64'd1 << PTE_A_BIT) | (64'd1 << PTE_D_BIT);
+      set_bits = new_data & ~old_data;
+      if ((old_data ^ new_data) & ~ad_mask) begin
+        error($sformatf("memory: block write to %h changes bits other than A/D (%h -> %h)", addr, old_data, new_data));
+      end else if (old_data & ~new_data) begin
+        error($sformatf("memory: block write to %h clears bits (%h -> %h)", addr, old_data, new_data));
+      end else if (!old_data[0] || !(old_data[1] || old_data[3])) begin
+        error($sformatf("memory: block write to %h which is not a valid leaf (%h)", addr, old_data));
+      end
+
+      allowed = (set_bits == '0);
+      for (int p = 0; p < N_PORTS && !allowed; p++) begin
+        for (int t = 0; t < N_TAGS && !allowed; t++) begin
+          if (outstanding[p][t] != null) allowed = update_allowed(outstanding[p][t].req, addr, set_bits);
+        end
+      end
+      if (!allowed) begin
+        error($sformatf("memory: A/D write to %h (%h -> %h) allowed by no outstanding request", addr, old_data,
+                        new_data));
+      end
+      memory_write(addr, new_data);
+    endfunction
+
+    function void block_write_competitor(sst_tb_addr_t addr, logic [63:0] data, longint now);
+      axi.competitor_writes++;
+      memory_write(addr, data);
+    endfunction
+
+    function bit competitor_hit(sst_tb_addr_t addr);
+      if (axi.competitor_count == 0) return 1'b0;
+      if (addr[PA_W-1:3] != axi.competitor_addr[PA_W-1:3]) return 1'b0;
+      if (axi.competitor_count > 0) axi.competitor_count--;
+      return 1'b1;
+    endfunction
+
+    // Error pages of the memory answer SLVERR or DECERR at random
+    function logic [1:0] axi_error_of(sst_tb_addr_t addr, bit is_write, longint now);
+      if (!memory.is_error(addr)) return RESP_OKAY;
+      axi.errors_injected++;
+      return ($urandom_range(1) != 0) ? RESP_SLVERR : RESP_DECERR;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Reference model access
+    // ---------------------------------------------------------------------
+    function sst_ref_result expect_of(sst_lookup_req_t req);
+      return model.translate(req.va, req.attr, req.ctx, hw_ad_enable);
+    endfunction
+
+    // A walk cache or L2 hit can skip a read of an error page
+    function sst_ref_result expect_without_errors(sst_lookup_req_t req);
+      sst_ref_result result;
+      bit            saved[sst_ppn_t];
+      saved = memory.error_pages;
+      memory.error_pages.delete();
+      result = expect_of(req);
+      memory.error_pages = saved;
+      return result;
+    endfunction
+
+    function bit update_allowed(sst_lookup_req_t req, sst_tb_addr_t addr, logic [63:0] bits);
+      sst_ref_result result;
+      result = expect_of(req);
+      foreach (result.ad_updates[i]) begin
+        if (result.ad_updates[i].addr == {addr[PA_W-1:3], 3'b000} && (bits & ~result.ad_updates[i].value) == '0)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function sst_tb_outcome_t outcome_of(sst_ref_result result, bit from_completion);
+      sst_tb_outcome_t outcome;
+      outcome.fault          = result.fault;
+      outcome.ppn            = result.ppn;
+      outcome.level          = result.level;
+      outcome.fault_gpa      = result.fault_gpa;
+      outcome.fault_implicit = result.fault_implicit;
+
+      // Guest-page faults on the access itself come back page aligned
+      if (from_completion && result.fault == FAULT_GUEST_PAGE && !result.fault_implicit)
+        outcome.fault_gpa[OFFSET_W-1:0] = '0;
+      return outcome;
+    endfunction
+
+    function bit outcome_match(sst_tb_outcome_t expected, sst_tb_outcome_t seen);
+      if (seen.fault != expected.fault) return 1'b0;
+      if (expected.fault == FAULT_NONE) return (seen.ppn == expected.ppn) && (seen.level == expected.level);
+      if (expected.fault == FAULT_GUEST_PAGE)
+        return (seen.fault_gpa == expected.fault_gpa) && (seen.fault_implicit == expected.fault_implicit);
+      return 1'b1;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Scoreboard
+    // ---------------------------------------------------------------------
+    function int unsigned port_index(int unsigned core, int unsigned port);
+      return 2 * core + port;
+    endfunction
+
+    function void check_final(sst_tb_request record, sst_fault_e fault, logic [PPN_W-1:0] ppn, sst_level_e level,
+                              logic [PA_W-1:0] fault_gpa, logic fault_implicit, bit from_completion);
+      sst_ref_result   result;
+      sst_tb_outcome_t expected;
+      sst_tb_outcome_t seen;
+      bit              match;
+      string           where;
+
+      where = $sformatf("core %0d %s tag %0d %s", record.core, record.port == PORT_INST ? "inst" : "data",
+                        record.req.tag, from_completion ? "completion" : "hit channel");
+      seen = '{fault: fault, ppn: ppn, level: level, fault_gpa: fault_gpa, fault_implicit: fault_implicit};
+      result   = expect_of(record.req);
+      expected = outcome_of(result, from_completion);
+      match    = outcome_match(expected, seen);
+
+      if (!match && memory.error_pages.num() != 0) begin
+        sst_ref_result cached;
+        cached = expect_without_errors(record.req);
+        match  = outcome_match(outcome_of(cached, from_completion), seen);
+        if (match) result = cached;
+      end
+      if (match && seen.fault == FAULT_ACCESS) access_faults++;
+
+      if (!match && fence_armed) match = stale_match(record, seen);
+
+      if (!match) begin
+        error($sformatf("%s: %s\n    expected %s\n    seen     %s\n    model    %s s1 perm %b g perm %b",
+                        where, req_string(record.req), outcome_string(expected), outcome_string(seen),
+                        result.sprint(), result.s1_perm, result.g_perm));
+        return;
+      end
+
+      // A final translation leaves nothing for hardware A/D to do
+      if (seen.fault == FAULT_NONE) begin
+        ad_checks++;
+        if (result.ad_updates.size() != 0) begin
+          error($sformatf("%s: %s\n    translated but PTE %h is %h, needs %h", where, req_string(record.req),
+                          result.ad_updates[0].addr, memory_read(result.ad_updates[0].addr),
+                          result.ad_updates[0].value));
+        end
+      end
+    endfunction
+
+    // Invariant 2: a stale result is accepted only until its fence is acknowledged
+    function bit stale_match(sst_tb_request record, sst_tb_outcome_t seen);
+      foreach (stale[i]) begin
+        sst_lookup_req_t old_req;
+        old_req = stale[i].req;
+        if (old_req.va[VA_W-1:OFFSET_W] != record.req.va[VA_W-1:OFFSET_W]) continue;
+        if (sst_ctx_normalize(old_req.ctx) != sst_ctx_normalize(record.req.ctx)) continue;
+        if (stale[i].outcome.fault != seen.fault || stale[i].outcome.ppn != seen.ppn) continue;
+        if (stale[i].ack_cycle >= 0 && stale[i].ack_cycle < record.accept_cycle) begin
+          error($sformatf("core %0d tag %0d: result of a PTE covered by a fence acknowledged at %0d: %s", record.core,
+                          record.req.tag, stale[i].ack_cycle, req_string(record.req)));
+          return 1'b1;
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void retire(sst_tb_request record);
+      int unsigned index;
+      index = port_index(record.core, record.port);
+      outstanding[index][record.req.tag] = null;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Lookup port callbacks
+    // ---------------------------------------------------------------------
+    function void port_reset(int unsigned core, int unsigned port);
+      int unsigned index;
+      index = port_index(core, port);
+      for (int t = 0; t < N_TAGS; t++) outstanding[index][t] = null;
+      retry_queue[index].delete();
+      presented[index] = 1'b0;
+      hit_due[index]   = 1'b0;
+    endfunction
+
+    function void port_ready(int unsigned core, int unsigned port, logic valid, logic ready);
+      // Ready rises from flops set one cycle after the internal reset ends
+      if (reset_age < 3 && ready) error($sformatf("core %0d port %0d: req_ready high during reset", core, port));
+      if (reset_age >= 3 && !ready) begin
+        // One line per cycle, so that other errors stay visible
+        if (valid && cycle != ready_error_cycle) begin
+          ready_error_cycle = cycle;
+          error($sformatf("core %0d port %0d and others: req_ready low outside reset, edge %0d after release", core,
+                          port, release_edges));
+        end else if (valid) errors++;
+      end
+      if (reset_age < 3) ready_seen[port_index(core, port)] = 1'b0;
+      else if (ready && !ready_seen[port_index(core, port)]) begin
+        ready_seen[port_index(core, port)] = 1'b1;
+        if (core == 0 && port == PORT_DATA)
+          $display("TRACE @%0d: core 0 data req_ready first seen high at edge %0d after reset release", cycle,
+                   release_edges);
+      end
+    endfunction
+
+    function void port_accepted(int unsigned core, int unsigned port, sst_lookup_req_t req);
+      sst_tb_request record;
+      int unsigned   index;
+      index = port_index(core, port);
+      if (outstanding[index][req.tag] != null) begin
+        error($sformatf("core %0d port %0d: testbench reused tag %0d", core, port, req.tag));
+      end
+      record                 = new();
+      record.core            = core;
+      record.port            = port;
+      record.req             = req;
+      record.serial          = serial++;
+      record.accept_cycle    = cycle;
+      record.reads_at_accept = axi.reads;
+      record.slice           = sst_slice_of(req.va[OFFSET_W+:VPN_W], sst_ctx_normalize(req.ctx).vmid, n_slices);
+      outstanding[index][req.tag] = record;
+      presented[index]   = 1'b0;
+      hit_due[index]     = 1'b1;
+      hit_due_tag[index] = req.tag;
+      accepted++;
+      accepted_by_port[index]++;
+    endfunction
+
+    function void port_hit_channel(int unsigned core, int unsigned port, logic valid, sst_lookup_rsp_t rsp);
+      int unsigned   index;
+      sst_tb_request record;
+      index = port_index(core, port);
+
+      if (!hit_due[index]) begin
+        if (valid) error($sformatf("core %0d port %0d: hit-channel response tag %0d with no request", core, port,
+                                   rsp.tag));
+        return;
+      end
+      hit_due[index] = 1'b0;
+      if (!valid) begin
+        error($sformatf("core %0d port %0d: no hit-channel response for tag %0d", core, port, hit_due_tag[index]));
+        return;
+      end
+      if (rsp.tag != hit_due_tag[index]) begin
+        error($sformatf("core %0d port %0d: hit-channel tag %0d, expected %0d", core, port, rsp.tag,
+                        hit_due_tag[index]));
+        return;
+      end
+      record = outstanding[index][rsp.tag];
+
+      case (rsp.status)
+        LOOKUP_HIT: begin
+          hits++;
+          check_final(record, FAULT_NONE, rsp.ppn, rsp.level, '0, 1'b0, 1'b0);
+          retire(record);
+        end
+        LOOKUP_FAULT: begin
+          faults++;
+          check_final(record, rsp.fault, rsp.ppn, rsp.level, rsp.fault_gpa, rsp.fault_implicit, 1'b0);
+          retire(record);
+        end
+        LOOKUP_RETRY: begin
+          retries++;
+          retry_queue[index].push_back('{req: record.req, not_before: cycle + $urandom_range(12, 2)});
+          retire(record);
+        end
+        default: begin
+          misses++;
+          record.missed = 1'b1;
+          record.ahead  = 0;
+          for (int t = 0; t < N_TAGS; t++) begin
+            sst_tb_request other;
+            other = outstanding[index][t];
+            if (other == null || other == record || !other.missed) continue;
+            if (other.slice == record.slice && other.req.va[VA_W-1:OFFSET_W] != record.req.va[VA_W-1:OFFSET_W])
+              record.ahead++;
+          end
+        end
+      endcase
+    endfunction
+
+    function void port_completion(int unsigned core, int unsigned port, sst_completion_t cpl);
+      int unsigned   index;
+      sst_tb_request record;
+      int            count;
+      index = port_index(core, port);
+      count = 0;
+      for (int t = 0; t < N_TAGS; t++) begin
+        if (!cpl.tags[t]) continue;
+        count++;
+        record = outstanding[index][t];
+        if (record == null || !record.missed) begin
+          error($sformatf("core %0d port %0d: completion for tag %0d, which awaits none", core, port, t));
+          continue;
+        end
+        completions++;
+        check_final(record, cpl.fault[t], cpl.ppn, cpl.level, cpl.fault_gpa, cpl.fault_implicit, 1'b1);
+        latency_sample(record);
+        retire(record);
+      end
+      if (count == 0) error($sformatf("core %0d port %0d: completion with no tag", core, port));
+    endfunction
+
+    function void latency_sample(sst_tb_request record);
+      int latency;
+      latency = int'(cycle - record.accept_cycle);
+      if (axi.reads != record.reads_at_accept) begin
+        latency_contaminated++;
+        return;
+      end
+      if (record.ahead == 0) latency_holding.push_back(latency);
+      else begin
+        latency_general.push_back(latency);
+        latency_general_ahead.push_back(record.ahead);
+      end
+    endfunction
+
+    function void latency_clear();
+      latency_holding.delete();
+      latency_general.delete();
+      latency_general_ahead.delete();
+      latency_contaminated = 0;
+    endfunction
+
+    function bit port_next(int unsigned core, int unsigned port, output sst_lookup_req_t req);
+      int unsigned      index;
+      logic [TAG_W-1:0] free_tags[$];
+      index = port_index(core, port);
+      if (!port_enable[index]) return 1'b0;
+      if ($urandom_range(99) >= issue_percent) return 1'b0;
+      for (int t = 0; t < N_TAGS; t++) if (outstanding[index][t] == null) free_tags.push_back(t);
+      if (free_tags.size() == 0) return 1'b0;
+
+      // A core stalls behind a retried access, as a pipeline would
+      if (retry_queue[index].size() != 0) begin
+        if (retry_queue[index][0].not_before > cycle) return 1'b0;
+        req = retry_queue[index].pop_front().req;
+      end else if (stimulus[index].size() != 0 && stimulus[index][0].not_before <= cycle) req = stimulus[index].pop_front().req;
+      else return 1'b0;
+      req.tag          = free_tags[$urandom_range(free_tags.size() - 1)];
+      presented[index] = 1'b1;
+      return 1'b1;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Fence port callbacks
+    // ---------------------------------------------------------------------
+    function void fence_reset(int unsigned core);
+      fence_busy[core] = 1'b0;
+    endfunction
+
+    function bit fence_next(int unsigned core, output sst_fence_t fence);
+      if (fence_busy[core] || fence_queue[core].size() == 0) return 1'b0;
+      fence = fence_queue[core][0];
+      return 1'b1;
+    endfunction
+
+    function void fence_accepted(int unsigned core, sst_fence_t fence);
+      void'(fence_queue[core].pop_front());
+      fence_busy[core]  = 1'b1;
+      fence_issue[core] = cycle;
+      fence_serial[core]++;
+    endfunction
+
+    function void fence_acked(int unsigned core);
+      if (!fence_busy[core]) begin
+        error($sformatf("core %0d: fence acknowledgment with no fence in flight", core));
+        return;
+      end
+      fence_busy[core] = 1'b0;
+      fence_acks++;
+      fence_latency.push_back(int'(cycle - fence_issue[core]));
+      foreach (stale[i]) begin
+        if (stale[i].fence_core == core && stale[i].fence_serial == fence_serial[core] && stale[i].ack_cycle < 0)
+          stale[i].ack_cycle = cycle;
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Stimulus helpers
+    // ---------------------------------------------------------------------
+    function void push(int unsigned core, int unsigned port, sst_lookup_req_t req, longint not_before = 0);
+      stimulus[port_index(core, port)].push_back('{req: req, not_before: not_before});
+    endfunction
+
+    function int unsigned live_count();
+      int unsigned count;
+      count = 0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        count += stimulus[p].size() + retry_queue[p].size() + presented[p];
+        for (int t = 0; t < N_TAGS; t++) if (outstanding[p][t] != null) count++;
+      end
+      return count;
+    endfunction
+
+    function void dump_outstanding();
+      int shown;
+      shown = 0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int t = 0; t < N_TAGS; t++) begin
+          if (outstanding[p][t] == null || shown >= 16) continue;
+          shown++;
+          $display("  outstanding core %0d port %0d tag %0d accepted @%0d missed %0b: %s", p / 2, p % 2, t,
+                   outstanding[p][t].accept_cycle, outstanding[p][t].missed, req_string(outstanding[p][t].req));
+        end
+      end
+    endfunction
+
+    function void clear_stimulus();
+      for (int p = 0; p < N_PORTS; p++) begin
+        stimulus[p].delete();
+        retry_queue[p].delete();
+      end
+    endfunction
+
+  endclass
+
+  sst_tb_env env;
+
+endpackage
