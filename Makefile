@@ -87,6 +87,7 @@ unit-%:
 TOP_CHECKS :=
 -include dv/tb/top_tests.mk
 -include model/model.mk
+-include syn/synth.mk
 
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 

@@ -85,16 +85,25 @@ Other targets:
 | `test`       | unit tests and top-level tests                                      |
 | `mutants`    | every row of `dv/mutants/table.tsv` (deliberate test bugs)          |
 | `model`      | both Murphi models with rumur (outside CI)                          |
+| `timing-l1`  | Yosys synthesis of the L1 TLB to ASAP7 and setup timing at the slow corner (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, and rumur
 for the models.
 
 ## Measured results
 
-Figures are filled in from the named targets' output.
+The figures below were printed by the top-level tests of `make test`
+(target names `top-<build>-<test>`), on the default build unless stated.
 
-| Figure | Requirement | Measured | Target |
-|--------|-------------|----------|--------|
+| Figure | Requirement | Measured | Target that measured it |
+|--------|-------------|----------|-------------------------|
+| L1 hit latency | 1 cycle, every cycle | 1 cycle; every hitting port accepted a lookup in at least 1999 of 2000 cycles | `top-default-measure_l1_hit` |
+| L2 hit, idle crossbar | exactly 6 cycles | 6 cycles in 24 of 24 samples (default and 3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 35 (default), 34 (3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, general case | 40 x (n + 1) cycles | worst 1315 (default), 2659 (3 slices); about 10 % of samples above the bound, see the known issues | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L1 TLB setup slack, ASAP7 slow corner (WC), 2.5 ns, port delays of the interface, before placement | no negative slack | +79.9 ps worst, 60,964 cells, 8,446 um2 | `timing-l1` |
+| Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
+| Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error | `make model` |
 
 ## Known issues
 
@@ -115,4 +124,7 @@ Requirement conflicts and open points:
   request waiting for the same slice. With one lookup per slice per cycle the
   second to fourth miss of one L1 at one slice can wait longer; the general
   bound is 40 cycles per earlier waiting request of that L1.
-- No synthesis or timing run of the whole block has been made.
+- Timing has been checked for the L1 TLB alone, before placement, setup only
+  at the slow corner, with ideal clocks and no wire load. No synthesis or
+  timing run of the other units or of the whole block has been made, and no
+  layout.
