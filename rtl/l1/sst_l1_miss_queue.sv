@@ -420,17 +420,17 @@ module sst_l1_miss_queue
     older_next = older_q;
     for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
       if (stage2_alloc[entry]) begin
-        older_next[entry] = '0;
         for (int unsigned other = 0; other < L1_MISS; other++) begin
-          if (other != entry) older_next[other][entry] = 1'b1;
+          older_next[other][entry] = 1'b0;
+          older_next[entry][other] = (other != entry);
         end
       end
     end
     for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
       if (stage1_alloc[entry]) begin
-        older_next[entry] = '0;
         for (int unsigned other = 0; other < L1_MISS; other++) begin
-          if (other != entry) older_next[other][entry] = 1'b1;
+          older_next[other][entry] = 1'b0;
+          older_next[entry][other] = (other != entry);
         end
       end
     end

@@ -207,6 +207,10 @@ module tb_l1
   int                             cover_vs_denied;
   int                             cover_vs_permitted;
 
+  // grant order of the slice requests
+  bit                             order_watch;
+  logic            [   VPN_W-1:0] order_granted       [         $];
+
   task automatic fail(string message);
     $fatal(1, "cycle %0d: %s", cycle, message);
   endtask
@@ -791,6 +795,7 @@ module tb_l1
         if (landing.due < cycle + SLICE_HIT_DELAY) landing.due = cycle + SLICE_HIT_DELAY;
         landing.rsp = respond(request);
         landings.push_back(landing);
+        if (order_watch) order_granted.push_back(request.vpn);
       end
     end
   endtask
@@ -1363,6 +1368,7 @@ module tb_l1
     bulk_enable         = 1'b0;
     budget_tag          = -1;
     budget_arm          = 1'b0;
+    order_watch         = 1'b0;
     ready_before        = 1'b0;
     core_l1_req_valid   = 1'b0;
     core_l1_req         = '0;
@@ -1401,6 +1407,47 @@ module tb_l1
     directed_q.push_back(request_to(3, 0, ACCESS_LOAD, PRIV_S));
     wait_idle(300);
     if (cover_retry == 0 || cover_join == 0) fail("full miss queue not reached");
+
+    // misses waiting for one slice are sent oldest first
+    begin
+      directed_t                  order_items[L1_MISS];
+      logic      [     VPN_W-1:0] order_vpn  [L1_MISS];
+      logic      [SLICE_ID_W-1:0] order_slice[L1_MISS];
+      int                         first_bulk;
+      first_bulk = -1;
+      foreach (maps[index]) begin
+        if (maps[index].bulk && first_bulk < 0) first_bulk = index;
+      end
+      for (int index = 0; index < L1_MISS; index++) begin
+        order_items[index] = request_to(first_bulk + index, 0, ACCESS_LOAD, PRIV_S);
+        order_vpn[index] = order_items[index].va[VPN_W+11:12];
+        order_slice[index] =
+            sst_slice_of(order_vpn[index], model_normalize(order_items[index].ctx).vmid, N_SLICES);
+        if (order_slice[index] != order_slice[0]) fail("order check pages map to different slices");
+      end
+
+      set_quiet_slices();
+      ready_pct   = 0;
+      order_watch = 1'b1;
+      order_granted.delete();
+      for (int index = 0; index < L1_MISS; index++) directed_q.push_back(order_items[index]);
+      repeat (12) @(negedge clk);
+      ready_pct = 100;
+      wait_idle(200);
+      order_watch = 1'b0;
+
+      if (order_granted.size() != L1_MISS) fail("order check missed a grant");
+      for (int index = 0; index < L1_MISS; index++) begin
+        if (order_granted[index] != order_vpn[index]) begin
+          fail($sformatf(
+               "slice grant %0d to vpn %h ahead of the older miss to vpn %h",
+               index,
+               order_granted[index],
+               order_vpn[index]
+               ));
+        end
+      end
+    end
 
     // merged load and store, both orders
     delay_min = 8;
