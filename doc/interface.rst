@@ -510,6 +510,8 @@ context                                               verdict
 request to a page whose miss entry has a landed       joins it; it completes in that drain or is sent again
 response not yet drained
 fifth distinct page while four misses are pending     ``LOOKUP_RETRY``
+several misses of one L1 waiting for one slice        sent to the slice in allocation order; a miss answered
+                                                      retry, or sent again after its drain, keeps its place
 requests of several L1s to one page at one slice      one MSHR holds them all, one walk is made, and one
                                                       completion-lane transfer reaches every waiting miss
                                                       entry in the same cycle

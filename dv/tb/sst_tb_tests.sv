@@ -696,13 +696,15 @@ module sst_tb_tests
              max_of(env.latency_general), env.latency_general.size(), env.latency_contaminated);
     if (max_of(env.latency_holding) > 40) env.error("measure_l2_hit: a miss holding its credit exceeded 40 cycles");
 
-    // The earlier-miss count is seen from the core, so the general bound is reported only
+    // The earlier-miss count is seen from the core and can only exceed the
+    // count at the slice, so a sample above this bound breaks the general one.
     over = 0;
     foreach (env.latency_general[i]) begin
       if (env.latency_general[i] > 40 * (env.latency_general_ahead[i] + 1)) over++;
     end
     $display("MEASURE make test: l2 hit general case, %0d of %0d samples above 40 x (earlier misses + 1)", over,
              env.latency_general.size());
+    if (over != 0) env.error("measure_l2_hit: an L2 hit exceeded the general bound");
   endtask
 
   // ---------------------------------------------------------------------------
