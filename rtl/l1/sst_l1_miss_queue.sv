@@ -417,20 +417,16 @@ module sst_l1_miss_queue
 
   // a new entry is the youngest, the slow miss older than a plain miss of the same cycle
   always_comb begin
-    older_next = older_q;
-    for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
-      if (stage2_alloc[entry]) begin
-        for (int unsigned other = 0; other < L1_MISS; other++) begin
-          older_next[other][entry] = 1'b0;
-          older_next[entry][other] = (other != entry);
-        end
-      end
-    end
-    for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
-      if (stage1_alloc[entry]) begin
-        for (int unsigned other = 0; other < L1_MISS; other++) begin
-          older_next[other][entry] = 1'b0;
-          older_next[entry][other] = (other != entry);
+    logic [L1_MISS-1:0] alloc_order[2];
+    alloc_order = '{stage2_alloc, stage1_alloc};
+    older_next  = older_q;
+    for (int unsigned step = 0; step < 2; step++) begin
+      for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
+        if (alloc_order[step][entry]) begin
+          for (int unsigned other = 0; other < L1_MISS; other++) begin
+            older_next[other][entry] = 1'b0;
+            older_next[entry][other] = (other != entry);
+          end
         end
       end
     end
