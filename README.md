@@ -60,8 +60,13 @@ Built and tested:
   and G-stage root, a three-cycle lookup, 16 MSHRs merging misses of any L1,
   retry when full, rewalk after an A/D retry limit, fills forwarded to a
   lookup of the same set.
-- Walker pool (`rtl/walker`): see the known issues for the nested-walk
-  status.
+- Walker pool (`rtl/walker`): `N_WALKERS` walk contexts sharing one step
+  pipeline, Sv39 and Sv48 single-stage walks, G-stage-only Sv39x4 and Sv48x4
+  walks, and nested VS-stage over G-stage walks of up to 24 reads, with every
+  page size, the fault classes of the interface specification, implicit
+  G-stage faults, and A/D updates by exclusive read-modify-write with re-read
+  and retry (a walk that reaches the retry limit is walked again, not
+  faulted).
 - AXI4 port (`rtl/axi`): two IDs per walker, single-beat reads and exclusive
   writes, out-of-order read returns, SLVERR/DECERR and missing EXOKAY
   reported as errors.
@@ -97,10 +102,10 @@ The figures below were printed by the top-level tests of `make test`
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| L1 hit latency | 1 cycle, every cycle | 1 cycle; every hitting port accepted a lookup in at least 1999 of 2000 cycles | `top-default-measure_l1_hit` |
+| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 63,189 hits; every hitting port accepted a lookup in at least 1999 of 2000 cycles | `top-default-measure_l1_hit` |
 | L2 hit, idle crossbar | exactly 6 cycles | 6 cycles in 24 of 24 samples (default and 3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 35 (default), 34 (3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, general case | 40 x (n + 1) cycles | worst 1315 (default), 2659 (3 slices); about 10 % of samples above the bound, see the known issues | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 36 (default, 4,668 samples), 34 (3 slices, 4,050 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 125 (default and 3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
 | L1 TLB setup slack, ASAP7 slow corner (WC), 2.5 ns, port delays of the interface, before placement | no negative slack | +79.9 ps worst, 60,964 cells, 8,446 um2 | `timing-l1` |
 | Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
 | Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error | `make model` |
@@ -109,22 +114,38 @@ The figures below were printed by the top-level tests of `make test`
 
 Features not yet built:
 
-- Shootdown ring, walk epochs and the slice invalidation engine: the fence
-  ports never accept a fence. The second invariant is checked only once the
-  ring lands, and the ring's directed tests from the model checks are not
-  written yet.
-- Register block: every APB access completes with `PSLVERR`,
-  `fault_irq` stays low, and the reset values of the enables and the A/D
-  retry limit (16) are used. No C register header exists yet.
-- Walk caches.
+- Shootdown ring, walk epochs and the slice invalidation engine. The fence
+  ports never accept a fence, so `top-default-fence_shootdown` fails and is
+  listed in `dv/tests/known_failures.txt`. The second invariant of the
+  scoreboard is armed only in that test. The directed tests that the Murphi
+  models produced (`ring_miss_sent_behind_fence`,
+  `ring_walk_result_after_retire`, `ring_ad_write_after_ack`,
+  `ring_superpage_va_fence_other_page`, `ring_walk_cache_insert_race`,
+  `ring_slice_done_after_clear`, `l1_miss_sent_in_arrival_cycle`,
+  `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`) and the
+  ring tests of design review rows R2, R3, R6, R7, R9, S1, S4 and S6 are not
+  written yet. No test has an invalidation arriving in the same cycle as a
+  walk's last PTE.
+- Register block. Every APB access completes with `PSLVERR`, `fault_irq`
+  stays low, the reset values of the enables and of the A/D retry limit (16)
+  are used, and the retry-limit event is not logged. No test drives APB,
+  disables hardware A/D or the L2 at the top level, or reads the fault log.
+  No C register header exists yet.
+- Walk caches, so warm two-stage misses still read every level.
+- Coverage, formal proofs and the Spike cross-check are not set up.
+- Mutant rows exist only for the five units that are built (15 of 30).
 
 Requirement conflicts and open points:
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other
   request waiting for the same slice. With one lookup per slice per cycle the
-  second to fourth miss of one L1 at one slice can wait longer; the general
-  bound is 40 cycles per earlier waiting request of that L1.
+  second to fourth miss of one L1 at one slice can wait longer, and the
+  specification states a general bound of 40 cycles per earlier waiting
+  request of that L1.
 - Timing has been checked for the L1 TLB alone, before placement, setup only
   at the slow corner, with ideal clocks and no wire load. No synthesis or
   timing run of the other units or of the whole block has been made, and no
   layout.
+- The top-level tests are compiled at `-O0` to keep the build time of the
+  default build down. `.ci/run` still takes about 16 minutes on this machine,
+  above the ten minutes aimed at.
