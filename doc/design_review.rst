@@ -2,10 +2,9 @@
 Seedsnipe-TLB design review
 ===========================
 
-The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan. Each finding below is a concrete failing
-case. Rows R1 to R10 come from the first review, and rows S1 to S6 from a
-second reading of the plan and the requirements. Every finding held for the
+The architecture plan was reviewed against the requirements before design
+work. Each finding below is a concrete failing case. Rows R1 to R10 come from
+the first review, and rows S1 to S6 from a second review of the plan. Every finding held for the
 plan, and the design was changed as stated. The last column names the make
 target or check that covers it (``top-*`` stands for every build the test
 runs on), or says that it is not written yet. Such rows are also in the known
