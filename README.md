@@ -122,7 +122,9 @@ Features not yet built:
   `ring_walk_result_after_retire`, `ring_ad_write_after_ack`,
   `ring_superpage_va_fence_other_page`, `ring_walk_cache_insert_race`,
   `ring_slice_done_after_clear`, `l1_miss_sent_in_arrival_cycle`,
-  `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`) and the
+  `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`; the
+  tenth, `slice_fill_in_read_cycle`, is exercised by the fill-forwarding cases
+  of `unit-l2`) and the
   ring tests of design review rows R2, R3, R6, R7, R9, S1, S4 and S6 are not
   written yet. No test has an invalidation arriving in the same cycle as a
   walk's last PTE.
