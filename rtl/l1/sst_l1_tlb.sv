@@ -38,8 +38,6 @@ module sst_l1_tlb
     input sst_fence_t ring_l1_inval
 );
 
-  localparam int unsigned PAGE_BITS = LEVEL_BITS * 3;
-
   // ---------------------------------------------------------------------------
   // Request cycle
   // ---------------------------------------------------------------------------
@@ -160,7 +158,6 @@ module sst_l1_tlb
   logic                   stage1_slow_wanted;
   logic                   stage1_slow;
   logic                   stage1_can_queue;
-  logic       [PPN_W-1:0] stage1_page_mask;
 
   always_comb begin
     stage1_host_ctx      = stage1_ctx_q;
@@ -183,12 +180,6 @@ module sst_l1_tlb
                                    && (cfg.hw_ad_enable || stage1_s1_ad_ok)));
   assign stage1_slow = stage1_slow_wanted && stage1_can_queue;
 
-  // PPN bits below the page size come from the VA
-  logic [PAGE_BITS-1:0] stage1_low_bits;
-
-  assign stage1_low_bits  = ~({PAGE_BITS{1'b1}} << (LEVEL_BITS * {30'b0, stage1_leaf.level}));
-  assign stage1_page_mask = PPN_W'(stage1_low_bits);
-
   // ---------------------------------------------------------------------------
   // Hit channel
   // ---------------------------------------------------------------------------
@@ -209,8 +200,8 @@ module sst_l1_tlb
       l1_core_rsp.fault  = FAULT_PAGE;
     end else begin
       l1_core_rsp.status = LOOKUP_HIT;
-      l1_core_rsp.ppn    = (stage1_leaf.ppn & ~stage1_page_mask)
-                         | (PPN_W'(stage1_va_q[OFFSET_W+:PAGE_BITS]) & stage1_page_mask);
+      l1_core_rsp.ppn    = sst_page_in_leaf(stage1_leaf.ppn, PPN_W'(stage1_va_q[VPN_W+OFFSET_W-1:OFFSET_W]),
+                                            stage1_leaf.level);
       l1_core_rsp.level = stage1_leaf.level;
     end
   end

@@ -74,12 +74,4 @@ package sst_l2_pkg;
     else return VPN_W'({3 * LEVEL_BITS{1'b1}});
   endfunction
 
-  // page of the 4 KiB VPN inside a leaf of the given size
-  function automatic logic [PPN_W-1:0] sst_l2_page_of(logic [PPN_W-1:0] page, logic [VPN_W-1:0] vpn,
-                                                      sst_level_e level);
-    logic [PPN_W-1:0] mask;
-    mask = PPN_W'(sst_l2_offset_mask(level));
-    return (page & ~mask) | (PPN_W'(vpn) & mask);
-  endfunction
-
 endpackage

@@ -231,8 +231,8 @@ module sst_l2_slice
 
   always_comb begin
     hit_leaf      = hit_entry.leaf;
-    hit_leaf.ppn  = sst_l2_page_of(hit_entry.leaf.ppn, compare_req_q.vpn, hit_entry.leaf.level);
-    hit_leaf.gppn = sst_l2_page_of(hit_entry.leaf.gppn, compare_req_q.vpn, hit_entry.leaf.level);
+    hit_leaf.ppn  = sst_page_in_leaf(hit_entry.leaf.ppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
+    hit_leaf.gppn = sst_page_in_leaf(hit_entry.leaf.gppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

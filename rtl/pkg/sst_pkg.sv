@@ -345,6 +345,21 @@ package sst_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // 4 KiB page inside a leaf
+  // ---------------------------------------------------------------------------
+  // Bits below the leaf size come from the page number, the rest from the leaf.
+  function automatic logic [PPN_W-1:0] sst_page_in_leaf(logic [PPN_W-1:0] leaf_page, logic [PPN_W-1:0] page,
+                                                         sst_level_e level);
+    case (level)
+      LEVEL_4K:   return leaf_page;
+      LEVEL_2M:   return {leaf_page[PPN_W-1:LEVEL_BITS], page[LEVEL_BITS-1:0]};
+      LEVEL_1G:   return {leaf_page[PPN_W-1:2*LEVEL_BITS], page[2*LEVEL_BITS-1:0]};
+      LEVEL_512G: return {leaf_page[PPN_W-1:3*LEVEL_BITS], page[3*LEVEL_BITS-1:0]};
+      default:    return leaf_page;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Slice hash
   // ---------------------------------------------------------------------------
   // Folds VPN[17:14], VPN[29:26] and the VMID into four bits. No array set

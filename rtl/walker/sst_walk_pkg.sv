@@ -137,17 +137,6 @@ package sst_walk_pkg;
     endcase
   endfunction
 
-  // 4 KiB page of a superpage leaf: low PPN bits come from the page number
-  function automatic logic [PPN_W-1:0] sst_compose_ppn(logic [PPN_W-1:0] leaf_ppn,
-                                                       logic [1:0] level, logic [PPN_W-1:0] page);
-    case (level)
-      2'd0:    return leaf_ppn;
-      2'd1:    return {leaf_ppn[PPN_W-1:LEVEL_BITS], page[LEVEL_BITS-1:0]};
-      2'd2:    return {leaf_ppn[PPN_W-1:2*LEVEL_BITS], page[2*LEVEL_BITS-1:0]};
-      default: return {leaf_ppn[PPN_W-1:3*LEVEL_BITS], page[3*LEVEL_BITS-1:0]};
-    endcase
-  endfunction
-
   function automatic logic [1:0] sst_top_level(sst_mode_e mode);
     return (mode == MODE_SV48) ? 2'd3 : 2'd2;
   endfunction

@@ -99,7 +99,7 @@ module sst_walk_step
   logic                  need_g_ad;
   logic                  walk_permitted;
 
-  assign s1_page = sst_compose_ppn(sst_pte_ppn(cur_q.s1_pte), cur_q.s1_pte_level, vpn);
+  assign s1_page = sst_page_in_leaf(sst_pte_ppn(cur_q.s1_pte), vpn, sst_level_e'(cur_q.s1_pte_level));
   assign s1_pte_gpa = sst_table_addr(
       cur_q.s1_table, sst_table_index(vpn, cur_q.s1_level, 1'b0), 1'b0
   );
@@ -123,7 +123,7 @@ module sst_walk_step
     if (g_active) begin
       leaf.g_perm  = sst_pte_perm(cur_q.g_pte);
       leaf.g_level = sst_level_e'(cur_q.g_pte_level);
-      leaf.ppn     = sst_compose_ppn(sst_pte_ppn(cur_q.g_pte), cur_q.g_pte_level, gpa_page);
+      leaf.ppn     = sst_page_in_leaf(sst_pte_ppn(cur_q.g_pte), gpa_page, sst_level_e'(cur_q.g_pte_level));
     end else begin
       leaf.g_perm  = '1;
       leaf.g_level = LEVEL_512G;
@@ -239,7 +239,7 @@ module sst_walk_step
             fault = FAULT_PAGE;
           end else if (g_active) begin
             g_begin      = 1'b1;
-            g_begin_gpa  = {sst_compose_ppn(pte_ppn, cur_q.s1_level, vpn), OFFSET_W'(0)};
+            g_begin_gpa  = {sst_page_in_leaf(pte_ppn, vpn, sst_level_e'(cur_q.s1_level)), OFFSET_W'(0)};
             g_begin_goal = GOAL_LEAF;
           end else begin
             action = ACT_FINISH;
@@ -285,7 +285,7 @@ module sst_walk_step
           fault_implicit = 1'b1;
         end else begin
           action    = ACT_READ;
-          read_addr = {sst_compose_ppn(pte_ppn, cur_q.g_level, gpa_page), cur_q.gpa[OFFSET_W-1:0]};
+          read_addr = {sst_page_in_leaf(pte_ppn, gpa_page, sst_level_e'(cur_q.g_level)), cur_q.gpa[OFFSET_W-1:0]};
         end
       end
 
@@ -326,7 +326,7 @@ module sst_walk_step
             if (cur_q.ad_target == AD_PTG_READ) begin
               action = ACT_READ;
               read_addr = {
-                sst_compose_ppn(sst_pte_ppn(cur_q.ptg_pte), cur_q.ptg_level, gpa_page),
+                sst_page_in_leaf(sst_pte_ppn(cur_q.ptg_pte), gpa_page, sst_level_e'(cur_q.ptg_level)),
                 cur_q.gpa[OFFSET_W-1:0]
               };
             end else begin
