@@ -68,7 +68,7 @@ draw() {
         local old=${operators[$index]}
         local new=${operators[$index + 1]}
         local mutated=${text/"$old"/"$new"}
-        next_id=$(( $(grep -v '^#' "$table" | grep -c . || true) + 1 ))
+        next_id=$(( $(awk -F'\t' '!/^#/ && $1 > max { max = $1 } END { print max + 0 }' "$table") + 1 ))
         printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
           "$(echo "$text" | sed 's/^[[:space:]]*//')" "$(echo "$mutated" | sed 's/^[[:space:]]*//')" "$test" >> "$table"
         break
@@ -77,5 +77,7 @@ draw() {
   done
 }
 
-draw control "$control_count" c
-draw data "$data_count" d
+# shuf -n 0 closes its input early, which pipefail would report as a failure
+[ "$control_count" -gt 0 ] && draw control "$control_count" c
+[ "$data_count" -gt 0 ] && draw data "$data_count" d
+exit 0
