@@ -10,9 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sst_pkg.sv" -match "Bits of function
 // its own chain is clocked; this is the intended structure.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sst_reset_sync.sv"
 
-// Fence and APB inputs wait for the shootdown ring and the register block.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sst_top.sv" -match "*core_fence_req*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sst_top.sv" -match "*s_apb_p*"
-
 // The full AXI response code set is kept for testbenches and checkers.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sst_pkg.sv" -match "*AXI_RESP_*"

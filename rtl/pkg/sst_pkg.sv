@@ -14,6 +14,7 @@ package sst_pkg;
   localparam int unsigned L1_ID_W        = $clog2(MAX_L1);
   localparam int unsigned SLICE_ID_W     = $clog2(MAX_SLICES);
   localparam int unsigned WALKER_ID_W    = $clog2(MAX_WALKERS);
+  localparam int unsigned CORE_ID_W      = $clog2(MAX_CORES);
 
   // ---------------------------------------------------------------------------
   // Address widths
@@ -54,6 +55,11 @@ package sst_pkg;
   localparam int unsigned MSHR_ID_W      = 4;
   localparam int unsigned VM_TABLE_SIZE  = 32;
   localparam int unsigned VM_TAG_W       = 5;
+
+  // ---------------------------------------------------------------------------
+  // Shootdown ring
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RING_SLOTS     = 4;
 
   // ---------------------------------------------------------------------------
   // Memory port
@@ -201,6 +207,23 @@ package sst_pkg;
     logic [VA_W-1:0]   addr;
   } sst_fence_t;
 
+  // dest holds the issuer's domain, taken when the message is admitted
+  typedef struct packed {
+    logic [CORE_ID_W-1:0] issuer;
+    logic [MAX_CORES-1:0] dest;
+    sst_fence_t           fence;
+  } sst_inval_msg_t;
+
+  // identity of a cached translation for the coverage test
+  typedef struct packed {
+    logic              virt;
+    logic [VMID_W-1:0] vmid;
+    logic [ASID_W-1:0] asid;
+    logic              is_global;
+    logic [VPN_W-1:0]  vpn;
+    sst_level_e        s1_level;
+  } sst_cover_key_t;
+
   // ---------------------------------------------------------------------------
   // Leaf translation and walk result
   // ---------------------------------------------------------------------------
@@ -262,19 +285,23 @@ package sst_pkg;
   // ---------------------------------------------------------------------------
   // Slice to walker pool
   // ---------------------------------------------------------------------------
+  // requester is the L1 of the waiter whose access the walk is made for
   typedef struct packed {
     logic [SLICE_ID_W-1:0] slice;
     logic [MSHR_ID_W-1:0]  mshr;
+    logic [L1_ID_W-1:0]    requester;
     logic [VPN_W-1:0]      vpn;
     sst_attr_t             attr;
     sst_ctx_t              ctx;
   } sst_walk_req_t;
 
   // rewalk: the A/D exclusive hit the retry limit, so the MSHR walks again
+  // dropped: an invalidation marked the walk, so the result must not be used
   typedef struct packed {
     logic [SLICE_ID_W-1:0] slice;
     logic [MSHR_ID_W-1:0]  mshr;
     logic                  rewalk;
+    logic                  dropped;
     sst_result_t           result;
   } sst_walk_rsp_t;
 
@@ -313,6 +340,26 @@ package sst_pkg;
     logic [AD_RETRY_W-1:0] ad_retry_limit;
   } sst_cfg_t;
 
+  typedef enum logic [1:0] {
+    LOG_PAGE       = 2'd0,
+    LOG_GUEST_PAGE = 2'd1,
+    LOG_ACCESS     = 2'd2,
+    LOG_AD_RETRY   = 2'd3
+  } sst_log_cause_e;
+
+  // one fault-log record, written by the walker pool
+  typedef struct packed {
+    sst_log_cause_e     cause;
+    logic               implicit;
+    sst_access_e        access;
+    logic [L1_ID_W-1:0] requester;
+    logic               virt;
+    logic [VMID_W-1:0]  vmid;
+    logic [ASID_W-1:0]  asid;
+    logic [VPN_W-1:0]   vpn;
+    logic [PA_W-1:0]    gpa;
+  } sst_log_record_t;
+
   localparam sst_cfg_t CFG_RESET = '{
     l2_enable:        1'b1,
     vs_cache_enable:  1'b1,
@@ -342,6 +389,35 @@ package sst_pkg;
     end
     if (normalized.g_mode == MODE_BARE) normalized.g_root = '0;
     return normalized;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Invalidation coverage
+  // ---------------------------------------------------------------------------
+  function automatic logic [VPN_W-1:0] sst_page_mask(sst_level_e level);
+    return {VPN_W{1'b1}} << (LEVEL_BITS * {30'b0, level});
+  endfunction
+
+  // A VA type matches when the address lies in the first-stage leaf page. A
+  // GPA type covers the whole VMID, because any table page of the walk may
+  // depend on the G-stage mapping of that address.
+  function automatic logic sst_fence_covers(sst_fence_t fence, sst_cover_key_t key);
+    logic scope;
+    logic asid_hit;
+    logic va_hit;
+    scope    = fence.virt ? (key.virt && key.vmid == fence.vmid) : !key.virt;
+    asid_hit = (key.asid == fence.asid) && !key.is_global;
+    va_hit   = ((key.vpn ^ fence.addr[VPN_W+OFFSET_W-1:OFFSET_W]) & sst_page_mask(key.s1_level)) == '0;
+    case (fence.kind)
+      FENCE_VS_VA_ASID: return scope && asid_hit && va_hit;
+      FENCE_VS_ASID:    return scope && asid_hit;
+      FENCE_VS_VA:      return scope && va_hit;
+      FENCE_VS_ALL:     return scope;
+      FENCE_G_GPA:      return key.virt && (fence.all_vmids || key.vmid == fence.vmid);
+      FENCE_G_VMID:     return key.virt && key.vmid == fence.vmid;
+      FENCE_G_ALL:      return key.virt;
+      default:          return 1'b0;
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -105,11 +105,71 @@ module sst_top
   );
 
   // ---------------------------------------------------------------------------
-  // Configuration
+  // Register block
   // ---------------------------------------------------------------------------
-  // Register block not yet built, so the reset values stand.
-  sst_cfg_t cfg;
-  assign cfg = CFG_RESET;
+  sst_cfg_t                             cfg;
+  logic            [N_CORES-1:0][MAX_CORES-1:0] regs_ring_dest;
+  logic                                 pool_regs_log_valid;
+  sst_log_record_t                      pool_regs_log;
+
+  sst_regs #(
+    .N_CORES   (N_CORES),
+    .N_SLICES  (N_SLICES),
+    .N_WALKERS (N_WALKERS)
+  ) u_regs (
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .s_apb_psel          (s_apb_psel),
+    .s_apb_penable       (s_apb_penable),
+    .s_apb_pwrite        (s_apb_pwrite),
+    .s_apb_paddr         (s_apb_paddr),
+    .s_apb_pwdata        (s_apb_pwdata),
+    .s_apb_pstrb         (s_apb_pstrb),
+    .s_apb_pprot         (s_apb_pprot),
+    .s_apb_prdata        (s_apb_prdata),
+    .s_apb_pready        (s_apb_pready),
+    .s_apb_pslverr       (s_apb_pslverr),
+    .regs_cfg            (cfg),
+    .regs_ring_dest      (regs_ring_dest),
+    .pool_regs_log_valid (pool_regs_log_valid),
+    .pool_regs_log       (pool_regs_log),
+    .fault_irq           (fault_irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shootdown ring
+  // ---------------------------------------------------------------------------
+  logic           [N_CORES-1:0]                 ring_l1_msg_valid;
+  sst_inval_msg_t [N_CORES-1:0]                 ring_l1_msg;
+  logic           [N_SLICES-1:0]                ring_slice_msg_valid;
+  sst_inval_msg_t [N_SLICES-1:0]                ring_slice_msg;
+  logic           [N_SLICES-1:0][MAX_CORES-1:0] slice_ring_done;
+  logic                                         ring_pool_msg_valid;
+  sst_inval_msg_t                               ring_pool_msg;
+  logic           [MAX_CORES-1:0]               pool_ring_done;
+  logic           [MAX_CORES-1:0]               ring_retire;
+
+  sst_shootdown_ring #(
+    .N_CORES  (N_CORES),
+    .N_SLICES (N_SLICES)
+  ) u_ring (
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .core_fence_req_valid (core_fence_req_valid),
+    .core_fence_req       (core_fence_req),
+    .fence_core_req_ready (fence_core_req_ready),
+    .fence_core_ack       (fence_core_ack),
+    .regs_ring_dest       (regs_ring_dest),
+    .ring_l1_msg_valid    (ring_l1_msg_valid),
+    .ring_l1_msg          (ring_l1_msg),
+    .ring_slice_msg_valid (ring_slice_msg_valid),
+    .ring_slice_msg       (ring_slice_msg),
+    .slice_ring_done      (slice_ring_done),
+    .ring_pool_msg_valid  (ring_pool_msg_valid),
+    .ring_pool_msg        (ring_pool_msg),
+    .pool_ring_done       (pool_ring_done),
+    .ring_retire          (ring_retire)
+  );
 
   // ---------------------------------------------------------------------------
   // L1 TLBs, even index instruction, odd index data
@@ -166,8 +226,9 @@ module sst_top
       .xbar_l1_req_ready   (xbar_l1_req_ready[l1]),
       .xbar_l1_land_valid  (xbar_l1_land_valid[l1]),
       .xbar_l1_land        (xbar_l1_land[l1]),
-      .ring_l1_inval_valid (1'b0),
-      .ring_l1_inval       ('0)
+      .ring_l1_msg_valid   (ring_l1_msg_valid[l1/2]),
+      .ring_l1_msg         (ring_l1_msg[l1/2]),
+      .ring_retire         (ring_retire)
     );
   end
 
@@ -226,7 +287,11 @@ module sst_top
       .slice_pool_walk         (slice_pool_walk[slice]),
       .pool_slice_walk_ready   (pool_slice_walk_ready[slice]),
       .pool_slice_rsp_valid    (pool_slice_rsp_valid && (pool_slice_rsp.slice == SLICE_ID_W'(unsigned'(slice)))),
-      .pool_slice_rsp          (pool_slice_rsp)
+      .pool_slice_rsp          (pool_slice_rsp),
+      .ring_slice_msg_valid    (ring_slice_msg_valid[slice]),
+      .ring_slice_msg          (ring_slice_msg[slice]),
+      .ring_retire             (ring_retire),
+      .slice_ring_done         (slice_ring_done[slice])
     );
   end
 
@@ -259,7 +324,13 @@ module sst_top
     .axi_pool_rd_valid     (axi_pool_rd_valid),
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
-    .axi_pool_wr           (axi_pool_wr)
+    .axi_pool_wr           (axi_pool_wr),
+    .ring_pool_msg_valid   (ring_pool_msg_valid),
+    .ring_pool_msg         (ring_pool_msg),
+    .ring_retire           (ring_retire),
+    .pool_ring_done        (pool_ring_done),
+    .pool_regs_log_valid   (pool_regs_log_valid),
+    .pool_regs_log         (pool_regs_log)
   );
 
   // ---------------------------------------------------------------------------
@@ -315,17 +386,5 @@ module sst_top
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready)
   );
-
-  // ---------------------------------------------------------------------------
-  // Fence and register ports
-  // ---------------------------------------------------------------------------
-  // The shootdown ring and the register block are not yet built. Fences are
-  // never accepted, and every APB access completes at once with PSLVERR.
-  assign fence_core_req_ready = '0;
-  assign fence_core_ack       = '0;
-  assign s_apb_prdata         = '0;
-  assign s_apb_pready         = s_apb_psel && s_apb_penable && rst_n_sync;
-  assign s_apb_pslverr        = s_apb_psel && s_apb_penable && rst_n_sync;
-  assign fault_irq            = 1'b0;
 
 endmodule
