@@ -1,0 +1,235 @@
+// =============================================================================
+// sst_shootdown_ring_checker.sv : shootdown ring protocol assertions
+// =============================================================================
+
+// The reset is both a flop reset and an assertion disable here, which is
+// harmless in a checker.
+/* verilator lint_off SYNCASYNCNET */
+module sst_shootdown_ring_checker
+  import sst_pkg::*;
+#(
+    parameter  int unsigned N_CORES  = 16,
+    parameter  int unsigned N_SLICES = 4,
+    localparam int unsigned N_STAGES = (N_CORES + N_SLICES + 2) / 2,
+    localparam int unsigned N_DONE   = N_SLICES + 1
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic           [  N_CORES-1:0]                core_fence_req_valid,
+    input logic           [  N_CORES-1:0]                fence_core_req_ready,
+    input logic           [  N_CORES-1:0]                fence_core_ack,
+    input logic           [  N_CORES-1:0]                ring_l1_msg_valid,
+    input sst_inval_msg_t [  N_CORES-1:0]                ring_l1_msg,
+    input logic           [ N_SLICES-1:0]                ring_slice_msg_valid,
+    input sst_inval_msg_t [ N_SLICES-1:0]                ring_slice_msg,
+    input logic           [ N_SLICES-1:0][MAX_CORES-1:0] slice_ring_done,
+    input logic                                          ring_pool_msg_valid,
+    input sst_inval_msg_t                                ring_pool_msg,
+    input logic           [MAX_CORES-1:0]                pool_ring_done,
+    input logic           [MAX_CORES-1:0]                ring_retire,
+    input logic           [ N_STAGES-1:0]                stage_valid_q,
+    input sst_inval_msg_t [ N_STAGES-1:0]                stage_msg_q,
+    input logic           [ N_STAGES-1:0]                stage_remove,
+    input logic           [  N_CORES-1:0]                reserved_q
+);
+
+  localparam int unsigned LAP_W = $clog2(N_STAGES + 1);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> fence_core_req_ready == '0);
+  a_ready_low_on_release :
+  assert property (@(posedge clk) $rose(rst_n) |-> fence_core_req_ready == '0);
+  a_ring_empty_in_reset :
+  assert property (@(posedge clk) !rst_n |-> stage_valid_q == '0 && fence_core_ack == '0);
+
+  // ---------------------------------------------------------------------------
+  // Stages and slots
+  // ---------------------------------------------------------------------------
+  for (genvar stage = 0; stage < N_STAGES; stage++) begin : g_advance
+    localparam int unsigned NEXT = (stage + N_STAGES + 1) % N_STAGES;
+
+    a_stage_advances :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      stage_valid_q[stage] && !stage_remove[stage]
+      |=> stage_valid_q[NEXT] && stage_msg_q[NEXT] == $past(
+        stage_msg_q[stage]
+    ));
+  end
+
+  a_slot_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      stage_valid_q
+  ) + $countones(
+      reserved_q
+  ) <= int'(RING_SLOTS));
+
+  // one message per issuer, a full lap, entered at home
+  logic [N_CORES-1:0] issuer_present;
+
+  for (genvar core = 0; core < N_CORES; core++) begin : g_lap
+    logic [N_STAGES-1:0] holds;
+    logic [   LAP_W-1:0] lap_q;
+    logic                present;
+
+    for (genvar stage = 0; stage < N_STAGES; stage++) begin : g_holds
+      assign holds[stage] = stage_valid_q[stage] && int'(stage_msg_q[stage].issuer) == core;
+    end
+    assign present              = |holds;
+    assign issuer_present[core] = present;
+
+    a_one_message_per_issuer :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holds));
+
+    a_enters_at_home :
+    assert property (@(posedge clk) disable iff (!rst_n) present && lap_q == '0 |-> holds[core/2]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lap_q <= '0;
+      end else if (present) begin
+        lap_q <= lap_q + 1'b1;
+      end else begin
+        if (lap_q != '0) begin
+          a_full_lap :
+          assert (lap_q == LAP_W'(N_STAGES))
+          else $error("issuer %0d message left after %0d stages", core, lap_q);
+        end
+        lap_q <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fence port
+  // ---------------------------------------------------------------------------
+  logic [N_CORES-1:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= '0;
+    else
+      outstanding_q <= (outstanding_q | (core_fence_req_valid & fence_core_req_ready)) & ~fence_core_ack;
+  end
+
+  a_ready_low_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (outstanding_q & fence_core_req_ready) == '0);
+
+  a_ack_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_core_ack & ~outstanding_q) == '0);
+
+  a_retire_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_retire[N_CORES-1:0] == fence_core_ack);
+
+  if (N_CORES < MAX_CORES) begin : g_retire_above
+    a_retire_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_retire[MAX_CORES-1:N_CORES] == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Node visits and done pulses
+  // ---------------------------------------------------------------------------
+  // visited_q marks the slice and pool nodes a message has passed, done_q the
+  // done pulses seen for it. Both clear with the acknowledgment.
+  logic           [N_CORES-1:0][N_DONE-1:0] visited_q;
+  logic           [N_CORES-1:0][N_DONE-1:0] done_q;
+  logic           [ N_DONE-1:0]             node_valid;
+  sst_inval_msg_t [ N_DONE-1:0]             node_msg;
+
+  assign node_valid = {ring_pool_msg_valid, ring_slice_msg_valid};
+
+  for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_node_msg
+    assign node_msg[slice] = ring_slice_msg[slice];
+  end
+  assign node_msg[N_SLICES] = ring_pool_msg;
+
+  for (genvar core = 0; core < N_CORES; core++) begin : g_l1_dest
+    a_l1_in_dest :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ring_l1_msg_valid[core] |-> ring_l1_msg[core].dest[core]);
+  end
+
+  if (N_CORES < MAX_CORES) begin : g_no_done_above
+    for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_slice
+      a_slice_done_in_range :
+      assert property (
+        @(posedge clk) disable iff (!rst_n) slice_ring_done[slice][MAX_CORES-1:N_CORES] == '0);
+    end
+
+    a_pool_done_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_ring_done[MAX_CORES-1:N_CORES] == '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited_q <= '0;
+      done_q    <= '0;
+    end else begin
+      logic [N_CORES-1:0][N_DONE-1:0] visited;
+      logic [N_CORES-1:0][N_DONE-1:0] done;
+      visited = visited_q;
+      done    = done_q;
+
+      for (int unsigned node = 0; node < N_DONE; node++) begin
+        for (int unsigned core = 0; core < N_CORES; core++) begin
+          logic pulse;
+          pulse = (node < N_SLICES) ? slice_ring_done[node][core] : pool_ring_done[core];
+          if (pulse) begin
+            a_done_after_visit :
+            assert (visited_q[core][node] && !done_q[core][node])
+            else $error("node %0d done for issuer %0d before its visit or twice", node, core);
+            done[core][node] = 1'b1;
+          end
+        end
+        if (node_valid[node]) begin
+          a_visit_once :
+          assert (!visited_q[node_msg[node].issuer][node])
+          else $error("node %0d saw issuer %0d twice", node, node_msg[node].issuer);
+          visited[node_msg[node].issuer][node] = 1'b1;
+        end
+      end
+
+      for (int unsigned core = 0; core < N_CORES; core++) begin
+        if (fence_core_ack[core]) begin
+          a_ack_after_done :
+          assert (done_q[core] == '1 && visited_q[core] == '1 && !issuer_present[core])
+          else $error("issuer %0d acknowledged before every node was done", core);
+          visited[core] = '0;
+          done[core]    = '0;
+        end
+      end
+
+      visited_q <= visited;
+      done_q    <= done;
+    end
+  end
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind sst_shootdown_ring sst_shootdown_ring_checker #(
+    .N_CORES (N_CORES),
+    .N_SLICES(N_SLICES)
+) u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .core_fence_req_valid(core_fence_req_valid),
+    .fence_core_req_ready(fence_core_req_ready),
+    .fence_core_ack      (fence_core_ack),
+    .ring_l1_msg_valid   (ring_l1_msg_valid),
+    .ring_l1_msg         (ring_l1_msg),
+    .ring_slice_msg_valid(ring_slice_msg_valid),
+    .ring_slice_msg      (ring_slice_msg),
+    .slice_ring_done     (slice_ring_done),
+    .ring_pool_msg_valid (ring_pool_msg_valid),
+    .ring_pool_msg       (ring_pool_msg),
+    .pool_ring_done      (pool_ring_done),
+    .ring_retire         (ring_retire),
+    .stage_valid_q       (stage_valid_q),
+    .stage_msg_q         (stage_msg_q),
+    .stage_remove        (stage_remove),
+    .reserved_q          (reserved_q)
+);
