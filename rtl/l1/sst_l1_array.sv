@@ -19,7 +19,7 @@ module sst_l1_array
     // read of the registered hit
     input  logic      [L1_ENTRIES-1:0] read_select,
     output sst_leaf_t                  read_leaf,
-    output logic      [L1_ENTRIES-1:0] array_written,
+    output logic      [L1_ENTRIES-1:0] array_changed,
 
     // fill
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,41 +53,28 @@ module sst_l1_array
   sst_perm_t                   s1_perm_q       [L1_ENTRIES];
   sst_perm_t                   g_perm_q        [L1_ENTRIES];
 
-  logic       [L1_ENTRIES-1:0] written_q;
+  logic       [L1_ENTRIES-1:0] changed_q;
   logic       [   INDEX_W-1:0] evict_pointer_q;
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // VPN bits that take part in a compare at a page size
-  function automatic logic [VPN_W-1:0] page_mask(sst_level_e level);
-    return {VPN_W{1'b1}} << (LEVEL_BITS * {30'b0, level});
-  endfunction
-
   function automatic logic vpn_covers(logic [VPN_W-1:0] entry_vpn, logic [VPN_W-1:0] vpn,
                                       sst_level_e level);
-    return ((entry_vpn ^ vpn) & page_mask(level)) == '0;
+    return ((entry_vpn ^ vpn) & sst_page_mask(level)) == '0;
   endfunction
 
-  function automatic logic fence_hits(sst_fence_t fence, logic virt, logic [VMID_W-1:0] vmid,
-                                      logic [ASID_W-1:0] asid, logic is_global,
-                                      logic [VPN_W-1:0] vpn, sst_level_e s1_level);
-    logic scope;
-    logic asid_hit;
-    logic va_hit;
-    scope    = fence.virt ? (virt && vmid == fence.vmid) : !virt;
-    asid_hit = (asid == fence.asid) && !is_global;
-    va_hit   = vpn_covers(vpn, fence.addr[VPN_W+OFFSET_W-1:OFFSET_W], s1_level);
-    case (fence.kind)
-      FENCE_VS_VA_ASID: return scope && asid_hit && va_hit;
-      FENCE_VS_ASID:    return scope && asid_hit;
-      FENCE_VS_VA:      return scope && va_hit;
-      FENCE_VS_ALL:     return scope;
-      FENCE_G_GPA:      return virt && (fence.all_vmids || vmid == fence.vmid);
-      FENCE_G_VMID:     return virt && vmid == fence.vmid;
-      FENCE_G_ALL:      return virt;
-      default:          return 1'b0;
-    endcase
+  function automatic sst_cover_key_t cover_key(logic virt, logic [VMID_W-1:0] vmid,
+                                               logic [ASID_W-1:0] asid, logic is_global,
+                                               logic [VPN_W-1:0] vpn, sst_level_e s1_level);
+    sst_cover_key_t key;
+    key.virt      = virt;
+    key.vmid      = vmid;
+    key.asid      = asid;
+    key.is_global = is_global;
+    key.vpn       = vpn;
+    key.s1_level  = s1_level;
+    return key;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -121,7 +108,7 @@ module sst_l1_array
     read_leaf.g_perm   = g_perm_q[read_index];
   end
 
-  assign array_written = written_q;
+  assign array_changed = changed_q;
 
   // ---------------------------------------------------------------------------
   // Fill placement
@@ -141,26 +128,28 @@ module sst_l1_array
           s1_mode_q[entry] == fill_ctx.s1_mode && g_mode_q[entry] == fill_ctx.g_mode &&
           vmid_q[entry] == fill_ctx.vmid &&
           (asid_q[entry] == fill_ctx.asid || s1_perm_q[entry].g || fill_leaf.s1_perm.g);
-      inval_hit[entry] = inval_valid && fence_hits(
+      inval_hit[entry] = inval_valid && valid_q[entry] && sst_fence_covers(
         inval,
-        virt_q[entry],
-        vmid_q[entry],
-        asid_q[entry],
-        s1_perm_q[entry].g,
-        vpn_q[entry],
-        s1_level_q[entry]
+        cover_key(
+          virt_q[entry],
+          vmid_q[entry],
+          asid_q[entry],
+          s1_perm_q[entry].g,
+          vpn_q[entry],
+          s1_level_q[entry])
       );
     end
   end
 
-  assign fill_fenced = inval_valid && fence_hits(
+  assign fill_fenced = inval_valid && sst_fence_covers(
       inval,
-      fill_ctx.virt,
-      fill_ctx.vmid,
-      fill_ctx.asid,
-      fill_leaf.s1_perm.g,
-      fill_vpn,
-      fill_leaf.s1_level
+      cover_key(
+          fill_ctx.virt,
+          fill_ctx.vmid,
+          fill_ctx.asid,
+          fill_leaf.s1_perm.g,
+          fill_vpn,
+          fill_leaf.s1_level)
   );
 
   // overlapping entry first, then a free one, then the eviction pointer
@@ -183,7 +172,7 @@ module sst_l1_array
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q         <= '0;
-      written_q       <= '0;
+      changed_q       <= '0;
       evict_pointer_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
@@ -193,7 +182,7 @@ module sst_l1_array
           valid_q[entry] <= 1'b0;
         end
       end
-      written_q <= fill_valid ? fill_victim : '0;
+      changed_q <= (fill_valid ? fill_victim : '0) | inval_hit;
       if (fill_valid && fill_evicts) begin
         evict_pointer_q <= (evict_pointer_q == INDEX_W'(L1_ENTRIES - 1)) ? '0
                                                                          : evict_pointer_q + 1'b1;

@@ -47,7 +47,12 @@ module sst_l1_miss_queue
     output logic                  fill_valid,
     output logic      [VPN_W-1:0] fill_vpn,
     output sst_ctx_t              fill_ctx,
-    output sst_leaf_t             fill_leaf
+    output sst_leaf_t             fill_leaf,
+
+    // shootdown ring
+    input logic                           ring_msg_valid,
+    input sst_inval_msg_t                 ring_msg,
+    input logic           [MAX_CORES-1:0] ring_retire
 );
 
   typedef enum logic [2:0] {
@@ -55,7 +60,8 @@ module sst_l1_miss_queue
     MISS_QUEUED  = 3'd1,
     MISS_PRESENT = 3'd2,
     MISS_WAIT    = 3'd3,
-    MISS_LANDED  = 3'd4
+    MISS_LANDED  = 3'd4,
+    MISS_HELD    = 3'd5
   } miss_state_e;
 
   // ---------------------------------------------------------------------------
@@ -295,6 +301,7 @@ module sst_l1_miss_queue
   logic            [   N_TAGS-1:0] drain_stay;
   logic            [   N_TAGS-1:0] drain_resend_tag;
   sst_attr_t                       drain_resend_attr;
+  logic                            drain_drop;
 
   sst_rr_arbiter #(
       .N(L1_MISS)
@@ -364,7 +371,7 @@ module sst_l1_miss_queue
           end
         end
       end
-      drain_complete[tag] = drain_waiters[tag] && !drain_stay[tag];
+      drain_complete[tag] = drain_waiters[tag] && !drain_stay[tag] && !drain_drop;
       if (drain_complete[tag]) drain_cpl.fault[tag] = verdict;
     end
     drain_cpl.tags = drain_complete;
@@ -397,12 +404,66 @@ module sst_l1_miss_queue
     end
   end
 
-  assign fill_valid = drain_valid && drain_result.fault == FAULT_NONE && sst_ad_ok(
+  assign fill_valid = drain_valid && !drain_drop && drain_result.fault == FAULT_NONE && sst_ad_ok(
       ACCESS_LOAD, drain_ctx, drain_result.leaf
   );
   assign fill_vpn = vpn_q[drain_index];
   assign fill_ctx = drain_ctx;
   assign fill_leaf = drain_result.leaf;
+
+  // ---------------------------------------------------------------------------
+  // Walk epochs
+  // ---------------------------------------------------------------------------
+  logic           [  L1_MISS-1:0] holder_send;
+  logic           [  L1_MISS-1:0] holder_wait;
+  sst_cover_key_t                 drain_key;
+  logic           [MAX_CORES-1:0] drain_cover;
+  logic                           drain_cover_arriving;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the L1 tests coverage only on its own results
+  logic           [MAX_CORES-1:0] desc_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sst_fence_t     [MAX_CORES-1:0] desc_fence;
+
+  // an entry sends when its request is granted, on the fast path included
+  assign holder_send = entry_granted | (fast_granted ? stage1_alloc : '0);
+
+  // a fault result is checked with the VS-stage fields it carries
+  always_comb begin
+    drain_key.virt      = drain_ctx.virt;
+    drain_key.vmid      = drain_ctx.vmid;
+    drain_key.asid      = drain_ctx.asid;
+    drain_key.is_global = drain_result.leaf.s1_perm.g;
+    drain_key.vpn       = vpn_q[drain_index];
+    drain_key.s1_level  = drain_result.leaf.s1_level;
+  end
+
+  always_comb begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      drain_cover[issuer] = sst_fence_covers(desc_fence[issuer], drain_key);
+    end
+  end
+
+  assign drain_cover_arriving = ring_msg_valid && sst_fence_covers(ring_msg.fence, drain_key);
+
+  sst_walk_epoch #(
+      .N_HOLDERS(L1_MISS)
+  ) u_epoch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .arrive_valid        (ring_msg_valid),
+      .arrive_msg          (ring_msg),
+      .retire              (ring_retire),
+      .holder_send         (holder_send),
+      .check_valid         (drain_valid),
+      .check_holder        (drain_index),
+      .check_cover         (drain_cover),
+      .check_cover_arriving(drain_cover_arriving),
+      .check_drop          (drain_drop),
+      .holder_wait         (holder_wait),
+      .desc_active         (desc_active),
+      .desc_fence          (desc_fence)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -488,9 +549,14 @@ module sst_l1_miss_queue
             end
           end
           MISS_LANDED: begin
-            if (drain_grant[entry]) begin
+            if (drain_grant[entry] && drain_drop) begin
+              state_q[entry] <= MISS_HELD;
+            end else if (drain_grant[entry]) begin
               state_q[entry] <= (remaining[entry] == '0) ? MISS_IDLE : MISS_QUEUED;
             end
+          end
+          MISS_HELD: begin
+            if (!holder_wait[entry]) state_q[entry] <= MISS_QUEUED;
           end
           default: state_q[entry] <= MISS_IDLE;
         endcase
@@ -515,7 +581,7 @@ module sst_l1_miss_queue
         ctx_q[entry]       <= stage1_ctx;
         slice_q[entry]     <= stage1_slice;
         send_attr_q[entry] <= stage1_attr;
-      end else if (drain_grant[entry]) begin
+      end else if (drain_grant[entry] && !drain_drop) begin
         send_attr_q[entry] <= drain_resend_attr;
       end
       if (xbar_l1_land_valid[entry] && !xbar_l1_land[entry].retry) begin

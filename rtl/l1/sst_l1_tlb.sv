@@ -34,8 +34,9 @@ module sst_l1_tlb
     input sst_l2_rsp_t [L1_MISS-1:0] xbar_l1_land,
 
     // shootdown ring
-    input logic       ring_l1_inval_valid,
-    input sst_fence_t ring_l1_inval
+    input logic                           ring_l1_msg_valid,
+    input sst_inval_msg_t                 ring_l1_msg,
+    input logic           [MAX_CORES-1:0] ring_retire
 );
 
   // ---------------------------------------------------------------------------
@@ -117,7 +118,7 @@ module sst_l1_tlb
   // ---------------------------------------------------------------------------
   // Entry array
   // ---------------------------------------------------------------------------
-  logic      [L1_ENTRIES-1:0] array_written;
+  logic      [L1_ENTRIES-1:0] array_changed;
   logic      [L1_ENTRIES-1:0] stage1_hit;
   sst_leaf_t                  stage1_leaf;
   logic                       fill_valid;
@@ -125,9 +126,9 @@ module sst_l1_tlb
   sst_ctx_t                   fill_ctx;
   sst_leaf_t                  fill_leaf;
 
-  // A fill written in the request cycle may have replaced the entry that hit,
+  // A fill or a flash in the request cycle may have changed the entry that hit,
   // so that hit is dropped and the request takes the miss path.
-  assign stage1_hit = stage1_hit_q & ~array_written;
+  assign stage1_hit = stage1_hit_q & ~array_changed;
 
   sst_l1_array u_array (
       .clk          (clk),
@@ -137,27 +138,27 @@ module sst_l1_tlb
       .lookup_hit   (lookup_hit),
       .read_select  (stage1_hit),
       .read_leaf    (stage1_leaf),
-      .array_written(array_written),
+      .array_changed(array_changed),
       .fill_valid   (fill_valid),
       .fill_vpn     (fill_vpn),
       .fill_ctx     (fill_ctx),
       .fill_leaf    (fill_leaf),
-      .inval_valid  (ring_l1_inval_valid),
-      .inval        (ring_l1_inval)
+      .inval_valid  (ring_l1_msg_valid),
+      .inval        (ring_l1_msg.fence)
   );
 
   // ---------------------------------------------------------------------------
   // Hit classification
   // ---------------------------------------------------------------------------
-  logic                   stage1_any_hit;
-  sst_fault_e             stage1_verdict;
-  logic                   stage1_ad_ok;
-  logic                   stage1_s1_ad_ok;
-  sst_ctx_t               stage1_host_ctx;
-  logic                   stage1_plain_miss;
-  logic                   stage1_slow_wanted;
-  logic                   stage1_slow;
-  logic                   stage1_can_queue;
+  logic       stage1_any_hit;
+  sst_fault_e stage1_verdict;
+  logic       stage1_ad_ok;
+  logic       stage1_s1_ad_ok;
+  sst_ctx_t   stage1_host_ctx;
+  logic       stage1_plain_miss;
+  logic       stage1_slow_wanted;
+  logic       stage1_slow;
+  logic       stage1_can_queue;
 
   always_comb begin
     stage1_host_ctx      = stage1_ctx_q;
@@ -200,8 +201,8 @@ module sst_l1_tlb
       l1_core_rsp.fault  = FAULT_PAGE;
     end else begin
       l1_core_rsp.status = LOOKUP_HIT;
-      l1_core_rsp.ppn    = sst_page_in_leaf(stage1_leaf.ppn, PPN_W'(stage1_va_q[VPN_W+OFFSET_W-1:OFFSET_W]),
-                                            stage1_leaf.level);
+      l1_core_rsp.ppn = sst_page_in_leaf(
+          stage1_leaf.ppn, PPN_W'(stage1_va_q[VPN_W+OFFSET_W-1:OFFSET_W]), stage1_leaf.level);
       l1_core_rsp.level = stage1_leaf.level;
     end
   end
@@ -239,7 +240,10 @@ module sst_l1_tlb
       .fill_valid        (fill_valid),
       .fill_vpn          (fill_vpn),
       .fill_ctx          (fill_ctx),
-      .fill_leaf         (fill_leaf)
+      .fill_leaf         (fill_leaf),
+      .ring_msg_valid    (ring_l1_msg_valid),
+      .ring_msg          (ring_l1_msg),
+      .ring_retire       (ring_retire)
   );
 
 endmodule

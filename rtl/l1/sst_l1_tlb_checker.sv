@@ -31,7 +31,13 @@ module sst_l1_tlb_checker
     input logic                             stage1_valid,
     input logic            [   L1_MISS-1:0] stage1_match,
     input logic                             stage2_valid,
-    input logic            [   L1_MISS-1:0] stage2_dest
+    input logic            [   L1_MISS-1:0] stage2_dest,
+    input logic            [   L1_MISS-1:0] holder_send,
+    input logic            [   L1_MISS-1:0] holder_wait,
+    input logic                             drain_valid,
+    input logic                             drain_drop,
+    input logic                             drain_cpl_valid,
+    input logic                             fill_valid
 );
 
   logic lookup_accept;
@@ -132,7 +138,7 @@ module sst_l1_tlb_checker
       l1_xbar_req_valid[slice] |-> l1_xbar_req[slice].l1 == L1_ID_W'(L1_ID));
   end
 
-  // one landing per request sent
+  // one response in flight per entry
   logic [L1_MISS-1:0] entry_sent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,6 +161,36 @@ module sst_l1_tlb_checker
       end
       entry_sent_q <= sent;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk epochs
+  // ---------------------------------------------------------------------------
+  a_dropped_not_filled :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    drain_valid && drain_drop |-> !fill_valid && !drain_cpl_valid);
+
+  // the epoch of a request is taken exactly at its grant
+  logic [L1_MISS-1:0] entry_granted;
+
+  always_comb begin
+    entry_granted = '0;
+    for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+      if (l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice]) begin
+        entry_granted[l1_xbar_req[slice].entry] = 1'b1;
+      end
+    end
+  end
+
+  a_send_is_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) holder_send == entry_granted);
+
+  for (genvar entry = 0; entry < L1_MISS; entry++) begin : g_epoch
+    a_no_send_while_waiting :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      holder_send[entry] |-> !holder_wait[entry]);
   end
 
 endmodule
@@ -180,5 +216,11 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .stage1_valid      (stage1_valid_q),
     .stage1_match      (u_miss_queue.stage1_match),
     .stage2_valid      (u_miss_queue.stage2_valid_q),
-    .stage2_dest       (u_miss_queue.stage2_dest)
+    .stage2_dest       (u_miss_queue.stage2_dest),
+    .holder_send       (u_miss_queue.holder_send),
+    .holder_wait       (u_miss_queue.holder_wait),
+    .drain_valid       (u_miss_queue.drain_valid),
+    .drain_drop        (u_miss_queue.drain_drop),
+    .drain_cpl_valid   (u_miss_queue.drain_cpl_valid),
+    .fill_valid        (u_miss_queue.fill_valid)
 );

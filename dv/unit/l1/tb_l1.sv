@@ -26,43 +26,45 @@ module tb_l1
 
   always #5 clk = ~clk;
 
-  sst_cfg_t                       cfg;
-  logic                           core_l1_req_valid;
-  sst_lookup_req_t                core_l1_req;
-  logic                           l1_core_req_ready;
-  logic                           l1_core_rsp_valid;
-  sst_lookup_rsp_t                l1_core_rsp;
-  logic                           l1_core_cpl_valid;
-  sst_completion_t                l1_core_cpl;
-  logic            [N_SLICES-1:0] l1_xbar_req_valid;
-  sst_l2_req_t     [N_SLICES-1:0] l1_xbar_req;
-  logic            [N_SLICES-1:0] xbar_l1_req_ready;
-  logic            [ L1_MISS-1:0] xbar_l1_land_valid;
-  sst_l2_rsp_t     [ L1_MISS-1:0] xbar_l1_land;
-  logic                           ring_l1_inval_valid;
-  sst_fence_t                     ring_l1_inval;
+  sst_cfg_t                        cfg;
+  logic                            core_l1_req_valid;
+  sst_lookup_req_t                 core_l1_req;
+  logic                            l1_core_req_ready;
+  logic                            l1_core_rsp_valid;
+  sst_lookup_rsp_t                 l1_core_rsp;
+  logic                            l1_core_cpl_valid;
+  sst_completion_t                 l1_core_cpl;
+  logic            [ N_SLICES-1:0] l1_xbar_req_valid;
+  sst_l2_req_t     [ N_SLICES-1:0] l1_xbar_req;
+  logic            [ N_SLICES-1:0] xbar_l1_req_ready;
+  logic            [  L1_MISS-1:0] xbar_l1_land_valid;
+  sst_l2_rsp_t     [  L1_MISS-1:0] xbar_l1_land;
+  logic                            ring_l1_msg_valid;
+  sst_inval_msg_t                  ring_l1_msg;
+  logic            [MAX_CORES-1:0] ring_retire;
 
   sst_l1_tlb #(
       .L1_ID   (L1_ID),
       .N_SLICES(N_SLICES)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cfg                (cfg),
-      .core_l1_req_valid  (core_l1_req_valid),
-      .core_l1_req        (core_l1_req),
-      .l1_core_req_ready  (l1_core_req_ready),
-      .l1_core_rsp_valid  (l1_core_rsp_valid),
-      .l1_core_rsp        (l1_core_rsp),
-      .l1_core_cpl_valid  (l1_core_cpl_valid),
-      .l1_core_cpl        (l1_core_cpl),
-      .l1_xbar_req_valid  (l1_xbar_req_valid),
-      .l1_xbar_req        (l1_xbar_req),
-      .xbar_l1_req_ready  (xbar_l1_req_ready),
-      .xbar_l1_land_valid (xbar_l1_land_valid),
-      .xbar_l1_land       (xbar_l1_land),
-      .ring_l1_inval_valid(ring_l1_inval_valid),
-      .ring_l1_inval      (ring_l1_inval)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .core_l1_req_valid (core_l1_req_valid),
+      .core_l1_req       (core_l1_req),
+      .l1_core_req_ready (l1_core_req_ready),
+      .l1_core_rsp_valid (l1_core_rsp_valid),
+      .l1_core_rsp       (l1_core_rsp),
+      .l1_core_cpl_valid (l1_core_cpl_valid),
+      .l1_core_cpl       (l1_core_cpl),
+      .l1_xbar_req_valid (l1_xbar_req_valid),
+      .l1_xbar_req       (l1_xbar_req),
+      .xbar_l1_req_ready (xbar_l1_req_ready),
+      .xbar_l1_land_valid(xbar_l1_land_valid),
+      .xbar_l1_land      (xbar_l1_land),
+      .ring_l1_msg_valid (ring_l1_msg_valid),
+      .ring_l1_msg       (ring_l1_msg),
+      .ring_retire       (ring_retire)
   );
 
   // ===========================================================================
@@ -102,6 +104,13 @@ module tb_l1
     bit                    landed;
     sst_result_t           result;
     longint                land_cycle;
+    longint                send_cycle;
+    model_entry_t          identity;
+    logic [MAX_CORES-1:0]  watched;
+    bit                    covered;
+    bit                    lost;
+    longint                hold_until;
+    bit                    targeted;
   } group_t;
 
   typedef struct {
@@ -131,85 +140,107 @@ module tb_l1
     sst_l2_rsp_t rsp;
   } landing_t;
 
+  typedef struct {
+    longint     due;
+    sst_fence_t fence;
+  } timed_fence_t;
+
   // ===========================================================================
   // Test state
   // ===========================================================================
-  sst_ctx_t                       contexts            [N_CONTEXTS];
-  mapping_t                       maps                [         $];
-  model_entry_t                   model_array         [         $];
-  group_t                         groups              [         $];
-  landing_t                       landings            [         $];
-  directed_t                      directed_q          [         $];
-  sst_fence_t                     fence_q             [         $];
+  sst_ctx_t contexts[N_CONTEXTS];
+  mapping_t maps[$];
+  model_entry_t model_array[$];
+  group_t groups[$];
+  landing_t landings[$];
+  directed_t directed_q[$];
+  sst_fence_t fence_q[$];
+  timed_fence_t timed_fence_q[$];
 
-  bit                             tag_busy            [    N_TAGS];
-  sst_attr_t                      tag_attr            [    N_TAGS];
-  longint                         tag_join_min        [    N_TAGS];
-  longint                         tag_join_max        [    N_TAGS];
-  longint                         tag_cycle           [    N_TAGS];
+  // shootdown issuers as seen by this node
+  longint issuer_arrive[MAX_CORES];
+  longint issuer_retire[MAX_CORES];
+  sst_fence_t issuer_fence[MAX_CORES];
+  int retire_min;
+  int retire_max;
+  sst_lookup_status_e last_status[logic [$bits(sst_ctx_t)+VPN_W-1:0]];
 
-  pending_t                       pending_q;
-  pending_t                       pending_now;
-  longint                         cycle;
-  bit                             loose;
+  bit tag_busy[N_TAGS];
+  sst_attr_t tag_attr[N_TAGS];
+  longint tag_join_min[N_TAGS];
+  longint tag_join_max[N_TAGS];
+  longint tag_cycle[N_TAGS];
+
+  pending_t pending_q;
+  pending_t pending_now;
+  longint cycle;
+  bit loose;
 
   // stimulus knobs
-  bit                             random_enable;
-  int                             request_pct;
-  int                             ready_pct;
-  int                             retry_pct;
-  int                             fault_pct;
-  int                             fence_pct;
-  int                             target_fence_pct;
-  int                             delay_min;
-  int                             delay_max;
-  int                             bad_address_pct;
-  bit                             bulk_enable;
-  longint                         budget_tag_cycle;
-  int                             budget_tag;
+  bit random_enable;
+  int request_pct;
+  int ready_pct;
+  int retry_pct;
+  int fault_pct;
+  int fence_pct;
+  int target_fence_pct;
+  int delay_min;
+  int delay_max;
+  int bad_address_pct;
+  bit bulk_enable;
+  longint budget_tag_cycle;
+  int budget_tag;
 
   // next-cycle inputs, applied on the falling edge
-  logic                           next_req_valid;
-  sst_lookup_req_t                next_req;
-  logic            [N_SLICES-1:0] next_ready;
-  logic            [ L1_MISS-1:0] next_land_valid;
-  sst_l2_rsp_t     [ L1_MISS-1:0] next_land;
-  logic                           next_inval_valid;
-  sst_fence_t                     next_inval;
+  logic next_req_valid;
+  sst_lookup_req_t next_req;
+  logic [N_SLICES-1:0] next_ready;
+  logic [L1_MISS-1:0] next_land_valid;
+  sst_l2_rsp_t [L1_MISS-1:0] next_land;
+  logic next_inval_valid;
+  sst_inval_msg_t next_inval;
+  logic [MAX_CORES-1:0] next_retire;
 
   // coverage counters
-  int                             cover_hit;
-  int                             cover_hit_run;
-  int                             cover_hit_run_max;
-  int                             cover_miss;
-  int                             cover_join;
-  int                             cover_retry;
-  int                             cover_fault_hit;
-  int                             cover_slow;
-  int                             cover_stay;
-  int                             cover_resend;
-  int                             cover_fast;
-  int                             cover_budget;
-  int                             cover_guest_cpl;
-  int                             cover_page_cpl;
-  int                             cover_result_fault;
-  int                             cover_land_retry;
-  int                             cover_fence_kind    [         7];
-  int                             cover_fence_fill;
-  int                             cover_fence_removed;
-  int                             cover_address_fault;
-  int                             cover_reset_first;
-  int                             cover_loose_hit;
-  int                             cover_full;
-  int                             cover_drain_join;
-  int                             cover_guest_ad;
-  int                             cover_slow_keep;
-  int                             cover_vs_denied;
-  int                             cover_vs_permitted;
+  int cover_hit;
+  int cover_hit_run;
+  int cover_hit_run_max;
+  int cover_miss;
+  int cover_join;
+  int cover_retry;
+  int cover_fault_hit;
+  int cover_slow;
+  int cover_stay;
+  int cover_resend;
+  int cover_fast;
+  int cover_budget;
+  int cover_guest_cpl;
+  int cover_page_cpl;
+  int cover_result_fault;
+  int cover_land_retry;
+  int cover_fence_kind[7];
+  int cover_fence_fill;
+  int cover_fence_removed;
+  int cover_address_fault;
+  int cover_reset_first;
+  int cover_loose_hit;
+  int cover_full;
+  int cover_drain_join;
+  int cover_guest_ad;
+  int cover_slow_keep;
+  int cover_vs_denied;
+  int cover_vs_permitted;
+  int cover_send_in_arrival;
+  int cover_drop_later;
+  int cover_drop_fault;
+  int cover_keep_watched;
+  int cover_resend_after_retire;
+  int cover_arrivals;
+  int cover_hit_in_arrival;
 
   // grant order of the slice requests
-  bit                             order_watch;
-  logic            [   VPN_W-1:0] order_granted       [         $];
+  bit order_watch;
+  logic [VPN_W-1:0] order_granted[$];
 
   task automatic fail(string message);
     $fatal(1, "cycle %0d: %s", cycle, message);
@@ -562,6 +593,11 @@ module tb_l1
     loose             = 1'b0;
     budget_tag        = -1;
     cpl_due           = 1'b0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      issuer_arrive[issuer] = -1;
+      issuer_retire[issuer] = -1;
+    end
+    timed_fence_q.delete();
   endtask
 
   // ===========================================================================
@@ -582,6 +618,7 @@ module tb_l1
     if (!l1_core_rsp_valid) fail("no response one cycle after the request");
     if (l1_core_rsp.tag != p.tag)
       fail($sformatf("response tag %0d, expected %0d", l1_core_rsp.tag, p.tag));
+    last_status[{p.ctx, p.vpn}] = l1_core_rsp.status;
 
     // address check first
     if (p.address_fault != FAULT_NONE) begin
@@ -634,6 +671,7 @@ module tb_l1
                ));
         end
         tag_busy[p.tag] = 1'b0;
+        if (ring_l1_msg_valid) cover_hit_in_arrival++;
         cover_hit++;
         cover_hit_run++;
         if (loose) cover_loose_hit++;
@@ -698,6 +736,12 @@ module tb_l1
       group.landed         = 1'b0;
       group.result         = '0;
       group.land_cycle     = 0;
+      group.send_cycle     = -1;
+      group.watched        = '0;
+      group.covered        = 1'b0;
+      group.lost           = 1'b0;
+      group.hold_until     = -1;
+      group.targeted       = 1'b0;
       if (groups.size() == L1_MISS - 1) cover_full++;
 
       // a plain miss with nothing queued for its slice is presented at once
@@ -795,7 +839,44 @@ module tb_l1
         if (landing.due < cycle + SLICE_HIT_DELAY) landing.due = cycle + SLICE_HIT_DELAY;
         landing.rsp = respond(request);
         landings.push_back(landing);
+        take_epoch(index, landing.rsp.result);
         if (order_watch) order_granted.push_back(request.vpn);
+      end
+    end
+  endtask
+
+  // The watch set of a send holds every active descriptor and the one
+  // arriving in the send cycle.
+  task automatic take_epoch(int index, sst_result_t result);
+    if (groups[index].hold_until >= cycle) begin
+      fail($sformatf(
+           "re-send in cycle %0d before the covering retire in cycle %0d",
+           cycle,
+           groups[index].hold_until
+           ));
+    end
+    if (groups[index].hold_until >= 0) cover_resend_after_retire++;
+    groups[index].hold_until    = -1;
+    groups[index].send_cycle    = cycle;
+    groups[index].identity.vpn  = groups[index].vpn;
+    groups[index].identity.ctx  = groups[index].ctx;
+    groups[index].identity.leaf = result.leaf;
+    groups[index].watched       = '0;
+    groups[index].covered       = 1'b0;
+    groups[index].lost          = 1'b0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (issuer_arrive[issuer] >= 0 && issuer_arrive[issuer] < cycle
+          && issuer_retire[issuer] >= cycle) begin
+        groups[index].watched[issuer] = 1'b1;
+        if (fence_covers(issuer_fence[issuer], groups[index].identity))
+          groups[index].covered = 1'b1;
+      end
+    end
+    if (ring_l1_msg_valid) begin
+      groups[index].watched[ring_l1_msg.issuer] = 1'b1;
+      if (fence_covers(ring_l1_msg.fence, groups[index].identity)) begin
+        groups[index].covered = 1'b1;
+        cover_send_in_arrival++;
       end
     end
   endtask
@@ -816,16 +897,18 @@ module tb_l1
           groups[index].landed     = 1'b1;
           groups[index].result     = xbar_l1_land[entry].result;
           groups[index].land_cycle = cycle;
+          // one targeted message per miss, or its re-sends would be dropped forever
           if (target_fence_pct > 0 && $urandom_range(
                   0, 99
-              ) < target_fence_pct && fence_q.size() == 0) begin
+              ) < target_fence_pct && fence_q.size() == 0 && !groups[index].targeted) begin
             sst_fence_t fence;
-            fence      = '0;
-            fence.kind = ($urandom_range(0, 1) != 0) ? FENCE_VS_VA : FENCE_VS_ALL;
-            fence.virt = groups[index].ctx.virt;
-            fence.vmid = groups[index].ctx.vmid;
-            fence.asid = groups[index].ctx.asid;
-            fence.addr = {14'b0, groups[index].vpn, 12'b0};
+            groups[index].targeted = 1'b1;
+            fence                  = '0;
+            fence.kind             = ($urandom_range(0, 1) != 0) ? FENCE_VS_VA : FENCE_VS_ALL;
+            fence.virt             = groups[index].ctx.virt;
+            fence.vmid             = groups[index].ctx.vmid;
+            fence.asid             = groups[index].ctx.asid;
+            fence.addr             = {14'b0, groups[index].vpn, 12'b0};
             fence_q.push_back(fence);
           end
         end
@@ -854,6 +937,7 @@ module tb_l1
     logic        [N_TAGS-1:0] may;
     logic        [N_TAGS-1:0] actual;
     sst_fault_e               verdicts[N_TAGS];
+    bit                       dropped;
     drained_install = 1'b0;
     cpl_due         = 1'b0;
     if (!dut.u_miss_queue.drain_valid) return;
@@ -861,8 +945,10 @@ module tb_l1
     index = group_of_entry(entry);
     if (index < 0 || !groups[index].landed) fail($sformatf("drain of entry %0d not landed", entry));
     result = groups[index].result;
-    must   = '0;
-    may    = '0;
+    observe_drop(index, dropped);
+    if (dropped) return;
+    must = '0;
+    may  = '0;
     for (int tag = 0; tag < N_TAGS; tag++) begin
       verdicts[tag] = FAULT_NONE;
       if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
@@ -931,6 +1017,57 @@ module tb_l1
       groups[index].eligible_max = cycle + 1;
       cover_resend++;
     end
+  endtask
+
+  // A result is dropped when a descriptor watched since its send covers it,
+  // when a watched descriptor was overwritten, or when the arriving message
+  // covers it. The entry then waits for the retire of every covering
+  // descriptor still active and sends again.
+  task automatic observe_drop(int index, output bit dropped);
+    bit     arriving;
+    bit     drop;
+    longint hold;
+    longint release_cycle;
+    arriving = ring_l1_msg_valid && fence_covers(ring_l1_msg.fence, groups[index].identity);
+    drop     = groups[index].covered || groups[index].lost || arriving;
+    if (dut.u_miss_queue.drain_drop !== drop) begin
+      fail($sformatf(
+           "drain of vpn %h %s, the model %s it",
+           groups[index].vpn,
+           drop ? "kept" : "dropped",
+           drop ? "drops" : "keeps"
+           ));
+    end
+    dropped = drop;
+    if (!drop) begin
+      if (groups[index].watched != '0) cover_keep_watched++;
+      return;
+    end
+    if (dut.u_miss_queue.drain_cpl_valid) fail("completion from a dropped result");
+
+    hold = -1;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (groups[index].watched[issuer] && issuer_arrive[issuer] < cycle
+          && issuer_retire[issuer] > cycle
+          && fence_covers(
+              issuer_fence[issuer], groups[index].identity
+          )) begin
+        if (issuer_retire[issuer] > hold) hold = issuer_retire[issuer];
+      end
+    end
+    if (arriving && issuer_retire[ring_l1_msg.issuer] > hold)
+      hold = issuer_retire[ring_l1_msg.issuer];
+    release_cycle = (hold + 1 > cycle + 1) ? hold + 1 : cycle + 1;
+
+    if (arriving) cover_fence_fill++;
+    else if (groups[index].result.fault != FAULT_NONE) cover_drop_fault++;
+    else cover_drop_later++;
+
+    groups[index].landed       = 1'b0;
+    groups[index].awaiting     = 1'b1;
+    groups[index].eligible_min = release_cycle + 1;
+    groups[index].eligible_max = release_cycle + 1;
+    groups[index].hold_until   = hold;
   endtask
 
   // registered completion, one cycle after its drain
@@ -1003,15 +1140,37 @@ module tb_l1
   endtask
 
   task automatic observe_fence();
-    if (!ring_l1_inval_valid) return;
-    cover_fence_kind[int'(ring_l1_inval.kind)]++;
-    if (drained_install && fence_covers(ring_l1_inval, drained_entry)) cover_fence_fill++;
+    sst_fence_t fence;
+    int         issuer;
+    if (!ring_l1_msg_valid) return;
+    fence  = ring_l1_msg.fence;
+    issuer = int'(ring_l1_msg.issuer);
+    cover_arrivals++;
+    cover_fence_kind[int'(fence.kind)]++;
+    if (drained_install && fence_covers(fence, drained_entry)) begin
+      fail("fill installed in the cycle of a message that covers it");
+    end
     for (int index = model_array.size() - 1; index >= 0; index--) begin
-      if (fence_covers(ring_l1_inval, model_array[index])) begin
+      if (fence_covers(fence, model_array[index])) begin
         model_array.delete(index);
         cover_fence_removed++;
       end
     end
+
+    // a lookup compared in this cycle must not hit an entry the flash removes
+    if (pending_now.valid && pending_now.hit && fence_covers(fence, pending_now.hit_entry)) begin
+      pending_now.hit = 1'b0;
+    end
+
+    // requests in flight add the descriptor to their watch sets
+    foreach (groups[index]) begin
+      if ((groups[index].sent || groups[index].landed) && groups[index].send_cycle < cycle) begin
+        if (groups[index].watched[issuer]) groups[index].lost = 1'b1;
+        groups[index].watched[issuer] = 1'b1;
+        if (fence_covers(fence, groups[index].identity)) groups[index].covered = 1'b1;
+      end
+    end
+    issuer_fence[issuer] = fence;
   endtask
 
   task automatic check_bounds();
@@ -1152,15 +1311,70 @@ module tb_l1
     end
 
     // shootdown ring
+    plan_ring();
+  endtask
+
+  function automatic int free_issuer();
+    int start;
+    start = $urandom_range(0, MAX_CORES - 1);
+    for (int step = 0; step < MAX_CORES; step++) begin
+      int issuer;
+      issuer = (start + step) % MAX_CORES;
+      if (issuer_retire[issuer] < cycle + 1) return issuer;
+    end
+    return -1;
+  endfunction
+
+  // An issuer has one shootdown in flight, so it is given a new message only
+  // after its retire.
+  task automatic plan_ring();
+    sst_fence_t fence;
+    bit         have;
+    bit         queued;
+    bit         timed;
+    int         issuer;
     next_inval_valid = 1'b0;
     next_inval       = '0;
-    if (fence_q.size() > 0) begin
-      next_inval_valid = 1'b1;
-      next_inval       = fence_q.pop_front();
-    end else if (random_enable && $urandom_range(0, 999) < fence_pct) begin
-      next_inval_valid = 1'b1;
-      next_inval       = random_fence();
+    next_retire      = '0;
+    for (int index = 0; index < MAX_CORES; index++) begin
+      if (issuer_retire[index] == cycle + 1) next_retire[index] = 1'b1;
     end
+
+    have   = 1'b0;
+    queued = 1'b0;
+    timed  = 1'b0;
+    fence  = '0;
+    for (int index = timed_fence_q.size() - 1; index >= 0; index--) begin
+      if (timed_fence_q[index].due <= cycle) fail("timed fence missed its cycle");
+      if (timed_fence_q[index].due == cycle + 1) begin
+        fence = timed_fence_q[index].fence;
+        have  = 1'b1;
+        timed = 1'b1;
+        timed_fence_q.delete(index);
+      end
+    end
+    if (!have && fence_q.size() > 0) begin
+      fence  = fence_q[0];
+      have   = 1'b1;
+      queued = 1'b1;
+    end else if (!have && random_enable && $urandom_range(0, 999) < fence_pct) begin
+      fence = random_fence();
+      have  = 1'b1;
+    end
+    if (!have) return;
+
+    issuer = free_issuer();
+    if (issuer < 0) begin
+      if (timed) fail("no free issuer for a timed fence");
+      return;
+    end
+    if (queued) void'(fence_q.pop_front());
+    next_inval_valid      = 1'b1;
+    next_inval.issuer     = CORE_ID_W'(issuer);
+    next_inval.dest       = MAX_CORES'($urandom());
+    next_inval.fence      = fence;
+    issuer_arrive[issuer] = cycle + 1;
+    issuer_retire[issuer] = cycle + 1 + longint'($urandom_range(retire_min, retire_max));
   endtask
 
   // ===========================================================================
@@ -1177,6 +1391,7 @@ module tb_l1
       next_ready       = '0;
       next_land_valid  = '0;
       next_inval_valid = 1'b0;
+      next_retire      = '0;
     end else begin
       if (core_l1_req_valid && l1_core_req_ready && !ready_before) cover_reset_first++;
       check_response();
@@ -1194,13 +1409,14 @@ module tb_l1
   end
 
   always @(negedge clk) begin
-    core_l1_req_valid   <= next_req_valid;
-    core_l1_req         <= next_req;
-    xbar_l1_req_ready   <= next_ready;
-    xbar_l1_land_valid  <= next_land_valid;
-    xbar_l1_land        <= next_land;
-    ring_l1_inval_valid <= next_inval_valid;
-    ring_l1_inval       <= next_inval;
+    core_l1_req_valid  <= next_req_valid;
+    core_l1_req        <= next_req;
+    xbar_l1_req_ready  <= next_ready;
+    xbar_l1_land_valid <= next_land_valid;
+    xbar_l1_land       <= next_land;
+    ring_l1_msg_valid  <= next_inval_valid;
+    ring_l1_msg        <= next_inval;
+    ring_retire        <= next_retire;
   end
 
   // ===========================================================================
@@ -1238,12 +1454,17 @@ module tb_l1
     int waited;
     waited = 0;
     while ((directed_q.size() > 0 || groups.size() > 0 || landings.size() > 0
-            || fence_q.size() > 0 || next_req_valid || pending_q.valid || any_tag_busy())
+            || fence_q.size() > 0 || timed_fence_q.size() > 0 || next_req_valid || pending_q.valid || any_tag_busy())
            && waited < limit) begin
       @(negedge clk);
       waited++;
     end
     repeat (4) @(negedge clk);
+    foreach (groups[index]) begin
+      $display("pending vpn %h entry %0d awaiting %b sent %b landed %b eligible %0d hold %0d",
+               groups[index].vpn, groups[index].entry, groups[index].awaiting, groups[index].sent,
+               groups[index].landed, groups[index].eligible_min, groups[index].hold_until);
+    end
     if (groups.size() > 0) fail("misses still pending after the wait");
     for (int tag = 0; tag < N_TAGS; tag++) begin
       if (tag_busy[tag]) fail($sformatf("tag %0d never got its final response", tag));
@@ -1258,6 +1479,53 @@ module tb_l1
     delay_max = SLICE_HIT_DELAY;
   endtask
 
+  function automatic sst_fence_t fence_by_va(directed_t target);
+    sst_fence_t fence;
+    fence      = '0;
+    fence.kind = FENCE_VS_VA;
+    fence.virt = target.ctx.virt;
+    fence.vmid = target.ctx.vmid;
+    fence.asid = target.ctx.asid;
+    fence.addr = target.va;
+    return fence;
+  endfunction
+
+  task automatic wait_retired(int limit);
+    int waited;
+    waited = 0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      while ((issuer_retire[issuer] >= cycle || fence_q.size() > 0) && waited < limit) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (waited >= limit) fail("messages still active after the wait");
+  endtask
+
+  // clears the host entries and lets the message retire
+  task automatic flush_host();
+    sst_fence_t fence;
+    fence      = '0;
+    fence.kind = FENCE_VS_ALL;
+    fence_q.push_back(fence);
+    repeat (2) @(negedge clk);
+    wait_retired(200);
+  endtask
+
+  task automatic expect_status(directed_t item, bit present, string name);
+    logic               [$bits(sst_ctx_t)+VPN_W-1:0] key;
+    sst_lookup_status_e                              status;
+    key = {model_normalize(item.ctx), item.va[VPN_W+11:12]};
+    if (!last_status.exists(key)) fail($sformatf("%s: no response recorded", name));
+    status = last_status[key];
+    if (present && status != LOOKUP_HIT) begin
+      fail($sformatf("%s: va %h answered %s, expected a hit", name, item.va, status.name()));
+    end
+    if (!present && (status == LOOKUP_HIT || status == LOOKUP_FAULT)) begin
+      fail($sformatf("%s: va %h answered %s from a removed entry", name, item.va, status.name()));
+    end
+  endtask
+
   int special_dirty[2];
   int special_wclear[2];
   int special_user;
@@ -1267,6 +1535,8 @@ module tb_l1
   int special_g_access;
   int special_keeper;
   int special_final_guest;
+  int special_split;
+  int special_global;
 
   task automatic build_world();
     int count;
@@ -1292,7 +1562,8 @@ module tb_l1
 
     // global page shared by ASIDs 1 and 2
     add_mapping(0, 'h20, LEVEL_4K, 0, 0, 1, 1'b0);
-    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 1, a: 1, d: 1};
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 1, a: 1, d: 1};
+    special_global = maps.size() - 1;
 
     // pages for the merge and A/D cases
     for (int index = 0; index < 2; index++) begin
@@ -1328,6 +1599,11 @@ module tb_l1
     maps[maps.size()-1].s1_perm = '{r: 1, w: 0, x: 1, u: 0, g: 0, a: 1, d: 0};
     maps[maps.size()-1].g_fault = 1'b1;
     special_final_guest = maps.size() - 1;
+    add_mapping(3, 'h600, LEVEL_2M, 0, 7, 2, 1'b0);
+    maps[maps.size()-1].level = LEVEL_4K;
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 1, d: 1};
+    special_split = maps.size() - 1;
 
     // bulk pages to force replacement
     for (int index = 0; index < BULK_PAGES; index++) begin
@@ -1354,29 +1630,220 @@ module tb_l1
   endtask
 
   // ===========================================================================
+  // Directed epoch and flash cases
+  // ===========================================================================
+  task automatic directed_epoch_cases();
+    directed_t  target;
+    sst_fence_t fence;
+    int         before_send;
+    int         before_drop;
+    int         before_resend;
+    int         before_keep;
+    int         before_hits;
+    int         before_arrivals;
+    int         present;
+
+    set_quiet_slices();
+    delay_min  = 6;
+    delay_max  = 6;
+    retire_min = 30;
+    retire_max = 30;
+
+    // l1_miss_sent_in_arrival_cycle: the miss is granted three cycles after it
+    // is queued here, and the message is timed to arrive in that cycle
+    flush_host();
+    target        = request_to(1, 0, ACCESS_LOAD, PRIV_S);
+    before_send   = cover_send_in_arrival;
+    before_drop   = cover_drop_later;
+    before_resend = cover_resend_after_retire;
+    directed_q.push_back(target);
+    timed_fence_q.push_back('{due: cycle + 3, fence: fence_by_va(target)});
+    wait_idle(300);
+    if (cover_send_in_arrival == before_send) fail("miss not sent in the arrival cycle");
+    if (cover_drop_later == before_drop) fail("result of a miss sent in the arrival cycle kept");
+    if (cover_resend_after_retire == before_resend) fail("no re-send after the retire");
+    $display("DIRECTED l1_miss_sent_in_arrival_cycle: ok");
+
+    // a covering message passes while the response is on its way
+    flush_host();
+    target        = request_to(1, 0, ACCESS_LOAD, PRIV_S);
+    before_drop   = cover_drop_later;
+    before_resend = cover_resend_after_retire;
+    directed_q.push_back(target);
+    timed_fence_q.push_back('{due: cycle + 6, fence: fence_by_va(target)});
+    wait_idle(300);
+    if (cover_drop_later == before_drop) fail("result covered in flight was kept");
+    if (cover_resend_after_retire == before_resend) fail("no re-send after the retire");
+    $display("DIRECTED l1_drop_until_retire: ok");
+
+    // a message of another ASID passes the same way and changes nothing
+    flush_host();
+    target      = request_to(1, 0, ACCESS_LOAD, PRIV_S);
+    before_drop = cover_drop_later;
+    before_keep = cover_keep_watched;
+    fence       = fence_by_va(target);
+    fence.kind  = FENCE_VS_VA_ASID;
+    fence.asid  = target.ctx.asid + 1'b1;
+    directed_q.push_back(target);
+    timed_fence_q.push_back('{due: cycle + 6, fence: fence});
+    wait_idle(300);
+    if (cover_drop_later != before_drop) fail("result dropped by a message that does not cover it");
+    if (cover_keep_watched == before_keep) fail("non-covering message not watched");
+    $display("DIRECTED l1_non_covering_kept: ok");
+
+    // global entries survive a fence by ASID
+    target = request_to(special_global, 0, ACCESS_LOAD, PRIV_S);
+    directed_q.push_back(target);
+    wait_idle(300);
+    directed_q.push_back(target);
+    wait_idle(300);
+    expect_status(target, 1'b1, "global before the fence");
+    fence      = '0;
+    fence.kind = FENCE_VS_ASID;
+    fence.asid = target.ctx.asid;
+    fence_q.push_back(fence);
+    repeat (2) @(negedge clk);
+    directed_q.push_back(target);
+    wait_idle(300);
+    expect_status(target, 1'b1, "global after the ASID fence");
+    $display("DIRECTED l1_global_survives_asid_fence: ok");
+
+    // a fence by VA inside a first-stage superpage removes its 4 KiB combined entries
+    wait_retired(200);
+    for (int round = 0; round < 2; round++) begin
+      directed_q.push_back(request_to(special_split, 0, ACCESS_LOAD, PRIV_S));
+      directed_q.push_back(request_to(special_split, 1, ACCESS_LOAD, PRIV_S));
+      wait_idle(300);
+    end
+    expect_status(request_to(special_split, 0, ACCESS_LOAD, PRIV_S), 1'b1, "split page 0");
+    expect_status(request_to(special_split, 1, ACCESS_LOAD, PRIV_S), 1'b1, "split page 7");
+    target    = request_to(special_split, 0, ACCESS_LOAD, PRIV_S);
+    target.va = va_of(target.ctx, maps[special_split].base + 300, 0);
+    fence_q.push_back(fence_by_va(target));
+    repeat (2) @(negedge clk);
+    directed_q.push_back(request_to(special_split, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_split, 1, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    expect_status(request_to(special_split, 0, ACCESS_LOAD, PRIV_S), 1'b0, "split page 0");
+    expect_status(request_to(special_split, 1, ACCESS_LOAD, PRIV_S), 1'b0, "split page 7");
+    $display("DIRECTED l1_superpage_va_fence: ok");
+
+    // one hit per cycle while a message of another VM arrives every cycle
+    retire_min = 1;
+    retire_max = 4;
+    wait_retired(200);
+    target = request_to(special_global, 0, ACCESS_LOAD, PRIV_S);
+    directed_q.push_back(target);
+    wait_idle(300);
+    before_hits     = cover_hit_in_arrival;
+    before_arrivals = cover_arrivals;
+    for (int count = 0; count < 40; count++) begin
+      fence      = '0;
+      fence.kind = sst_fence_kind_e'(count % 7);
+      fence.virt = 1'b1;
+      fence.vmid = VMID_W'(6);
+      fence.asid = target.ctx.asid;
+      fence.addr = target.va;
+      fence_q.push_back(fence);
+      directed_q.push_back(target);
+    end
+    wait_idle(300);
+    if (cover_arrivals - before_arrivals != 40) fail("messages not delivered");
+    if (cover_hit_in_arrival - before_hits < 38) begin
+      fail($sformatf(
+           "%0d hits in arrival cycles, expected 38 or more", cover_hit_in_arrival - before_hits));
+    end
+    $display("DIRECTED l1_hits_during_messages: ok");
+
+    // the GPA type removes every entry of its VMID
+    retire_min = 2;
+    retire_max = 40;
+    wait_retired(200);
+    foreach (maps[index]) begin
+      if (!maps[index].bulk) directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+    end
+    wait_idle(2000);
+    wait_retired(200);
+    foreach (maps[index]) begin
+      if (!maps[index].bulk && contexts[maps[index].context_index].virt
+          && contexts[maps[index].context_index].vmid == VMID_W'(5)) begin
+        directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+      end
+    end
+    wait_idle(2000);
+    present = 0;
+    foreach (maps[index]) begin
+      if (!maps[index].bulk && contexts[maps[index].context_index].virt
+          && contexts[maps[index].context_index].vmid == VMID_W'(5)) begin
+        logic [$bits(sst_ctx_t)+VPN_W-1:0] key;
+        key = {
+          model_normalize(contexts[maps[index].context_index]),
+          VPN_W'(maps[index].base + maps[index].offsets[0])
+        };
+        if (last_status.exists(
+                key
+            ) && (last_status[key] == LOOKUP_HIT || last_status[key] == LOOKUP_FAULT)) begin
+          present++;
+        end
+      end
+    end
+    if (present < 3) fail($sformatf("only %0d entries of the VMID before the GPA fence", present));
+    wait_retired(200);
+    fence      = '0;
+    fence.kind = FENCE_G_GPA;
+    fence.virt = 1'b1;
+    fence.vmid = VMID_W'(5);
+    fence.addr = 64'h1234_5000;
+    fence_q.push_back(fence);
+    repeat (2) @(negedge clk);
+    foreach (maps[index]) begin
+      if (!maps[index].bulk && contexts[maps[index].context_index].virt
+          && contexts[maps[index].context_index].vmid == VMID_W'(5)) begin
+        directed_q.push_back(request_to(index, 0, ACCESS_LOAD, PRIV_S));
+      end
+    end
+    wait_idle(2000);
+    foreach (maps[index]) begin
+      if (!maps[index].bulk && contexts[maps[index].context_index].virt
+          && contexts[maps[index].context_index].vmid == VMID_W'(5)) begin
+        expect_status(request_to(index, 0, ACCESS_LOAD, PRIV_S), 1'b0, "GPA fence");
+      end
+    end
+    $display("DIRECTED l1_gpa_removes_vmid: ok, %0d entries removed", present);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
-    cycle               = 0;
-    rst_n               = 1'b1;
-    cfg                 = CFG_RESET;
-    random_enable       = 1'b0;
-    request_pct         = 70;
-    fence_pct           = 0;
-    target_fence_pct    = 0;
-    bad_address_pct     = 0;
-    bulk_enable         = 1'b0;
-    budget_tag          = -1;
-    budget_arm          = 1'b0;
-    order_watch         = 1'b0;
-    ready_before        = 1'b0;
-    core_l1_req_valid   = 1'b0;
-    core_l1_req         = '0;
-    xbar_l1_req_ready   = '0;
-    xbar_l1_land_valid  = '0;
-    xbar_l1_land        = '0;
-    ring_l1_inval_valid = 1'b0;
-    ring_l1_inval       = '0;
+    cycle              = 0;
+    rst_n              = 1'b1;
+    cfg                = CFG_RESET;
+    random_enable      = 1'b0;
+    request_pct        = 70;
+    fence_pct          = 0;
+    target_fence_pct   = 0;
+    bad_address_pct    = 0;
+    bulk_enable        = 1'b0;
+    budget_tag         = -1;
+    budget_arm         = 1'b0;
+    order_watch        = 1'b0;
+    ready_before       = 1'b0;
+    core_l1_req_valid  = 1'b0;
+    core_l1_req        = '0;
+    xbar_l1_req_ready  = '0;
+    xbar_l1_land_valid = '0;
+    xbar_l1_land       = '0;
+    ring_l1_msg_valid  = 1'b0;
+    ring_l1_msg        = '0;
+    ring_retire        = '0;
+    retire_min         = 2;
+    retire_max         = 40;
+    next_retire        = '0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      issuer_arrive[issuer] = -1;
+      issuer_retire[issuer] = -1;
+    end
     set_quiet_slices();
     build_world();
 
@@ -1538,7 +2005,7 @@ module tb_l1
       wait_idle(2000);
     end
 
-    // invalidation in the cycle of a fill
+    // l1_drain_in_arrival_cycle: a covering message arrives as the landing drains
     target_fence_pct = 100;
     for (int index = 0; index < 6; index++) begin
       sst_fence_t fence;
@@ -1557,6 +2024,9 @@ module tb_l1
     end
     target_fence_pct = 0;
     if (cover_fence_fill == 0) fail("invalidation in the cycle of a fill not reached");
+    $display("DIRECTED l1_drain_in_arrival_cycle: ok, %0d drops", cover_fence_fill);
+
+    directed_epoch_cases();
 
     // random traffic with backpressure, retries, faults and fences
     random_enable    = 1'b1;
@@ -1612,6 +2082,11 @@ module tb_l1
              cover_vs_denied, cover_vs_permitted);
     $display("address faults %0d, full queue %0d, hits after replacement %0d, first-cycle %0d",
              cover_address_fault, cover_full, cover_loose_hit, cover_reset_first);
+    $display("sends in an arrival cycle %0d, drops %0d (walk faults %0d), kept while watched %0d",
+             cover_send_in_arrival, cover_drop_later + cover_fence_fill, cover_drop_fault,
+             cover_keep_watched);
+    $display("re-sends after a retire %0d, hits in an arrival cycle %0d",
+             cover_resend_after_retire, cover_hit_in_arrival);
 
     if (cover_hit_run_max < 20) fail("no run of hits in consecutive cycles");
     if (cover_fast == 0) fail("plain-miss presentation not checked");
@@ -1626,6 +2101,10 @@ module tb_l1
     end
     if (cover_drain_join == 0) fail("join in the drain cycle not reached");
     if (cover_reset_first < 2) fail("request in the first cycle after reset not reached");
+    if (cover_send_in_arrival == 0 || cover_drop_later == 0 || cover_drop_fault == 0
+        || cover_keep_watched == 0 || cover_resend_after_retire == 0) begin
+      fail("walk epoch cases not reached");
+    end
     $display("RESULT: PASS l1");
     $finish;
   end
