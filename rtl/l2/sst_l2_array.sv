@@ -6,11 +6,14 @@ module sst_l2_array
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter  int unsigned SETS      = 128,
-    parameter  int unsigned WAYS      = 8,
-    parameter  int unsigned INDEX_LSB = 0,
-    localparam int unsigned SET_W     = $clog2(SETS),
-    localparam int unsigned WAY_W     = $clog2(WAYS)
+    parameter  int unsigned SETS         = 128,
+    parameter  int unsigned WAYS         = 8,
+    parameter  int unsigned INDEX_LSB    = 0,
+    parameter  int unsigned ROW_SETS     = 2,
+    localparam int unsigned SET_W        = $clog2(SETS),
+    localparam int unsigned WAY_W        = $clog2(WAYS),
+    localparam int unsigned ROW_SHIFT    = $clog2(ROW_SETS),
+    localparam int unsigned SCAN_ENTRIES = ROW_SETS * WAYS
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,18 +37,29 @@ module sst_l2_array
     output sst_l2_entry_t                hit_entry,
 
     // fill
-    input logic                         fill_valid,
-    input sst_l2_entry_t                fill_entry,
-    input logic          [VM_TAG_W-1:0] fill_ctx_tag,
-    input logic                         fill_way_forced,
+    input  logic                         fill_valid,
+    input  sst_l2_entry_t                fill_entry,
+    input  logic          [VM_TAG_W-1:0] fill_ctx_tag,
+    input  logic                         fill_way_forced,
     /* verilator lint_off UNUSEDSIGNAL */
     // the superpage banks use two of the three way bits
-    input logic          [WAY_ID_W-1:0] fill_way,
+    input  logic          [WAY_ID_W-1:0] fill_way,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [WAY_ID_W-1:0] fill_way_used,
 
     // context clear
     input logic                clear_valid,
-    input logic [VM_TAG_W-1:0] clear_ctx_tag
+    input logic [VM_TAG_W-1:0] clear_ctx_tag,
+
+    // invalidation engine: row scan, row clear and VM-tag flash
+    input  logic [    DUP_ROW_W-1:0]               scan_row,
+    output logic [ SCAN_ENTRIES-1:0]               scan_valid,
+    output logic [ SCAN_ENTRIES-1:0][VM_TAG_W-1:0] scan_ctx_tag,
+    input  logic                                   inval_clear_valid,
+    input  logic [    DUP_ROW_W-1:0]               inval_clear_row,
+    input  logic [ SCAN_ENTRIES-1:0]               inval_clear_hits,
+    input  logic                                   flash_valid,
+    input  logic [VM_TABLE_SIZE-1:0]               flash_scope
 );
 
   localparam int unsigned ENTRY_W = $bits(sst_l2_entry_t);
@@ -83,6 +97,11 @@ module sst_l2_array
     if (fill_way_forced) fill_victim = fill_way[WAY_W-1:0];
   end
 
+  always_comb begin
+    fill_way_used            = '0;
+    fill_way_used[WAY_W-1:0] = fill_victim;
+  end
+
   // ---------------------------------------------------------------------------
   // Payload RAMs, one per way
   // ---------------------------------------------------------------------------
@@ -104,10 +123,45 @@ module sst_l2_array
   end
 
   // ---------------------------------------------------------------------------
+  // Row scan for the invalidation engine
+  // ---------------------------------------------------------------------------
+  function automatic logic [SET_W-1:0] set_of_row(logic [DUP_ROW_W-1:0] row, int unsigned row_set);
+    return SET_W'((32'(row) << ROW_SHIFT) | row_set);
+  endfunction
+
+  always_comb begin
+    for (int unsigned row_set = 0; row_set < ROW_SETS; row_set++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        scan_valid[row_set*WAYS+way]   = valid_q[set_of_row(scan_row, row_set)][way];
+        scan_ctx_tag[row_set*WAYS+way] = ctx_tag_q[set_of_row(scan_row, row_set)][way];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Valid bits, context tags and replacement pointers
   // ---------------------------------------------------------------------------
-  // A context clear and a fill can meet on one way. The fill is applied last
-  // because its context tag is never the one being cleared.
+  // A context clear and a fill can meet on one way. The fill is applied after
+  // it because its context tag is never the one being cleared. Invalidation
+  // clears are applied after the fill, so an invalidation wins.
+  logic [SETS-1:0][WAYS-1:0] inval_clear;
+
+  always_comb begin
+    inval_clear = '0;
+    for (int unsigned row_set = 0; row_set < ROW_SETS; row_set++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (inval_clear_valid && inval_clear_hits[row_set*WAYS+way]) begin
+          inval_clear[set_of_row(inval_clear_row, row_set)][way] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned set = 0; set < SETS; set++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (flash_valid && flash_scope[ctx_tag_q[set][way]]) inval_clear[set][way] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned set = 0; set < SETS; set++) begin
@@ -125,6 +179,11 @@ module sst_l2_array
       if (fill_valid) begin
         valid_q[fill_set][fill_victim] <= 1'b1;
         pointer_q[fill_set]            <= fill_victim + 1'b1;
+      end
+      for (int unsigned set = 0; set < SETS; set++) begin
+        for (int unsigned way = 0; way < WAYS; way++) begin
+          if (inval_clear[set][way]) valid_q[set][way] <= 1'b0;
+        end
       end
     end
   end
@@ -157,9 +216,22 @@ module sst_l2_array
   end
 
   // ---------------------------------------------------------------------------
+  // Valid bits read with the RAMs
+  // ---------------------------------------------------------------------------
+  logic [WAYS-1:0] read_valid_bits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_valid_bits_q <= '0;
+    else if (read_valid) read_valid_bits_q <= valid_q[read_vpn[INDEX_LSB+:SET_W]];
+  end
+
+  // ---------------------------------------------------------------------------
   // Tag compare
   // ---------------------------------------------------------------------------
+  // An entry must be valid both when its set was read and now. A fill in the
+  // read cycle is taken from the forwarding register instead.
   logic [SET_W-1:0] compare_set;
+  logic [WAYS-1:0]  way_forward;
   sst_l2_entry_t    way_entry [WAYS];
   logic [WAYS-1:0]  way_match;
   logic [WAYS-1:0]  way_dirty;
@@ -170,12 +242,11 @@ module sst_l2_array
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (forward_valid_q && forward_set_q == compare_set && forward_way_q == WAY_W'(way)) begin
-        way_entry[way] = forward_entry_q;
-      end else begin
-        way_entry[way] = sst_l2_entry_t'(ram_read_data[way]);
-      end
-      way_match[way] = valid_q[compare_set][way]
+      way_forward[way] = forward_valid_q && forward_set_q == compare_set
+          && forward_way_q == WAY_W'(way);
+      if (way_forward[way]) way_entry[way] = forward_entry_q;
+      else way_entry[way] = sst_l2_entry_t'(ram_read_data[way]);
+      way_match[way] = valid_q[compare_set][way] && (read_valid_bits_q[way] || way_forward[way])
           && (ctx_tag_q[compare_set][way] == compare_ctx_tag)
           && ((way_entry[way].asid == compare_asid) || way_entry[way].leaf.s1_perm.g)
           && (((way_entry[way].vpn ^ compare_vpn) & ~sst_l2_offset_mask(way_entry[way].leaf.level))

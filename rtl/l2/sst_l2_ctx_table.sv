@@ -16,7 +16,11 @@ module sst_l2_ctx_table
 
     // allocation
     input  logic [VM_TABLE_SIZE-1:0] pinned,
-    output logic                     alloc_valid
+    output logic                     alloc_valid,
+
+    // entries, read by the invalidation engine
+    output logic            [VM_TABLE_SIZE-1:0] table_valid,
+    output sst_l2_ctx_key_t                     table_key  [VM_TABLE_SIZE]
 );
 
   // ---------------------------------------------------------------------------
@@ -92,5 +96,8 @@ module sst_l2_ctx_table
   always_ff @(posedge clk) begin
     if (alloc_valid) key_q[victim_tag] <= lookup_key;
   end
+
+  assign table_valid = valid_q;
+  assign table_key   = key_q;
 
 endmodule

@@ -39,6 +39,15 @@ module sst_l2_mshr
     input logic          pool_slice_rsp_valid,
     input sst_walk_rsp_t pool_slice_rsp,
 
+    // epoch checking: sends, the result check and the re-send hold
+    output logic           [   N_MSHR-1:0] walk_sent,
+    output logic                           check_valid,
+    output logic           [MSHR_ID_W-1:0] check_mshr,
+    output logic                           check_marked,
+    output sst_cover_key_t                 check_key,
+    input  logic                           check_drop,
+    input  logic           [   N_MSHR-1:0] holder_wait,
+
     // completion lane
     output logic          slice_xbar_cpl_valid,
     output sst_cpl_lane_t slice_xbar_cpl,
@@ -53,15 +62,16 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
-  sst_l2_mshr_state_e                 state_q  [N_MSHR];
-  logic               [   DEST_W-1:0] waiters_q[N_MSHR];
-  logic               [BACKOFF_W-1:0] backoff_q[N_MSHR];
-  logic               [    VPN_W-1:0] vpn_q    [N_MSHR];
-  logic               [   ASID_W-1:0] asid_q   [N_MSHR];
-  logic               [ VM_TAG_W-1:0] ctx_tag_q[N_MSHR];
-  sst_ctx_t                           ctx_q    [N_MSHR];
-  sst_attr_t                          attr_q   [N_MSHR];
-  sst_l2_way_ref_t                    way_ref_q[N_MSHR];
+  sst_l2_mshr_state_e                 state_q   [N_MSHR];
+  logic               [   DEST_W-1:0] waiters_q [N_MSHR];
+  logic               [BACKOFF_W-1:0] backoff_q [N_MSHR];
+  logic               [    VPN_W-1:0] vpn_q     [N_MSHR];
+  logic               [   ASID_W-1:0] asid_q    [N_MSHR];
+  logic               [ VM_TAG_W-1:0] ctx_tag_q [N_MSHR];
+  sst_ctx_t                           ctx_q     [N_MSHR];
+  sst_attr_t                          attr_q    [N_MSHR];
+  sst_l2_way_ref_t                    way_ref_q [N_MSHR];
+  logic               [  L1_ID_W-1:0] first_l1_q[N_MSHR];
 
   logic               [   N_MSHR-1:0] busy;
   logic               [   N_MSHR-1:0] pending;
@@ -113,6 +123,7 @@ module sst_l2_mshr
   /* verilator lint_on UNUSEDSIGNAL */
   logic          complete;
   logic          rewalk;
+  logic          drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) result_valid_q <= 1'b0;
@@ -123,8 +134,29 @@ module sst_l2_mshr
     if (pool_slice_rsp_valid) result_q <= pool_slice_rsp;
   end
 
-  assign complete = result_valid_q && !result_q.rewalk;
-  assign rewalk   = result_valid_q && result_q.rewalk;
+  // A result the pool marked, or one that a watched invalidation covers, is
+  // neither filled nor answered. The MSHR keeps its waiters and walks again.
+  assign drop     = result_valid_q && (result_q.dropped || check_drop);
+  assign complete = result_valid_q && !result_q.rewalk && !drop;
+  assign rewalk   = result_valid_q && result_q.rewalk && !drop;
+
+  // ---------------------------------------------------------------------------
+  // Result coverage key
+  // ---------------------------------------------------------------------------
+  // A fault or rewalk carries no usable leaf, so it is tested as a non-global
+  // 512 GiB translation, the widest key its context can have.
+  logic leaf_usable;
+
+  assign leaf_usable         = !result_q.rewalk && (result_q.result.fault == FAULT_NONE);
+  assign check_valid         = result_valid_q;
+  assign check_mshr          = result_q.mshr;
+  assign check_marked        = result_q.dropped;
+  assign check_key.virt      = ctx_q[result_q.mshr].virt;
+  assign check_key.vmid      = ctx_q[result_q.mshr].vmid;
+  assign check_key.asid      = ctx_q[result_q.mshr].asid;
+  assign check_key.vpn       = vpn_q[result_q.mshr];
+  assign check_key.is_global = leaf_usable && result_q.result.leaf.s1_perm.g;
+  assign check_key.s1_level  = leaf_usable ? result_q.result.leaf.s1_level : LEVEL_512G;
 
   // ---------------------------------------------------------------------------
   // Walk dispatch
@@ -166,12 +198,18 @@ module sst_l2_mshr
 
   always_ff @(posedge clk) begin
     if (dispatch_load) begin
-      slice_pool_walk.slice <= SLICE_ID_W'(SLICE_ID);
-      slice_pool_walk.mshr  <= dispatch_id;
-      slice_pool_walk.vpn   <= vpn_q[dispatch_id];
-      slice_pool_walk.attr  <= attr_q[dispatch_id];
-      slice_pool_walk.ctx   <= ctx_q[dispatch_id];
+      slice_pool_walk.slice     <= SLICE_ID_W'(SLICE_ID);
+      slice_pool_walk.mshr      <= dispatch_id;
+      slice_pool_walk.requester <= first_l1_q[dispatch_id];
+      slice_pool_walk.vpn       <= vpn_q[dispatch_id];
+      slice_pool_walk.attr      <= attr_q[dispatch_id];
+      slice_pool_walk.ctx       <= ctx_q[dispatch_id];
     end
+  end
+
+  always_comb begin
+    walk_sent = '0;
+    if (slice_pool_walk_valid && pool_slice_walk_ready) walk_sent[slice_pool_walk.mshr] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -194,6 +232,7 @@ module sst_l2_mshr
           if (backoff_q[id] == '0) state_q[id] <= MSHR_PENDING;
           else backoff_q[id] <= backoff_q[id] - 1'b1;
         end
+        if (state_q[id] == MSHR_DROPPED && !holder_wait[id]) state_q[id] <= MSHR_PENDING;
       end
 
       if (dispatch_load) state_q[dispatch_id] <= MSHR_WALKING;
@@ -202,6 +241,8 @@ module sst_l2_mshr
         state_q[result_q.mshr]   <= MSHR_BACKOFF;
         backoff_q[result_q.mshr] <= BACKOFF_W'(BACKOFF_CYCLES - 1);
       end
+
+      if (drop) state_q[result_q.mshr] <= MSHR_DROPPED;
 
       if (join_valid) waiters_q[lookup_match_id] <= waiters_q[lookup_match_id] | waiter_bit;
 
@@ -220,12 +261,13 @@ module sst_l2_mshr
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      vpn_q[free_id]     <= lookup_vpn;
-      asid_q[free_id]    <= lookup_asid;
-      ctx_tag_q[free_id] <= lookup_ctx_tag;
-      ctx_q[free_id]     <= alloc_ctx;
-      attr_q[free_id]    <= alloc_attr;
-      way_ref_q[free_id] <= alloc_way_ref;
+      vpn_q[free_id]      <= lookup_vpn;
+      asid_q[free_id]     <= lookup_asid;
+      ctx_tag_q[free_id]  <= lookup_ctx_tag;
+      ctx_q[free_id]      <= alloc_ctx;
+      attr_q[free_id]     <= alloc_attr;
+      way_ref_q[free_id]  <= alloc_way_ref;
+      first_l1_q[free_id] <= waiter_l1;
     end
   end
 

@@ -16,6 +16,20 @@ package sst_l2_pkg;
   localparam int unsigned BACKOFF_CYCLES = 16;
   localparam int unsigned BACKOFF_W = 5;
 
+  // bank geometry, indexed by bank
+  localparam int unsigned BANK_SETS[N_BANKS] = '{L2_4K_SETS, L2_2M_SETS, L2_1G_SETS, L2_512G_SETS};
+  localparam int unsigned BANK_WAYS[N_BANKS] = '{L2_4K_WAYS, L2_SP_WAYS, L2_SP_WAYS, L2_SP_WAYS};
+  localparam int unsigned BANK_LSB[N_BANKS] = '{0, 9, 18, 30};
+
+  // ---------------------------------------------------------------------------
+  // Duplicate tags
+  // ---------------------------------------------------------------------------
+  // A row holds two 4 KiB sets. Superpage banks hold one set per row and wrap.
+  localparam int unsigned DUP_ROWS = L2_4K_SETS / 2;
+  localparam int unsigned DUP_ROW_W = $clog2(DUP_ROWS);
+  localparam int unsigned ROW_ENTRIES = 2 * L2_4K_WAYS;
+  localparam int unsigned BANK_ROW_SETS[N_BANKS] = '{2, 1, 1, 1};
+
   // ---------------------------------------------------------------------------
   // Entry payload held in the RAMs
   // ---------------------------------------------------------------------------
@@ -24,6 +38,14 @@ package sst_l2_pkg;
     logic [ASID_W-1:0] asid;
     sst_leaf_t         leaf;
   } sst_l2_entry_t;
+
+  // duplicate tag of one entry; the VM scope comes from its context tag
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+    logic              is_global;
+    sst_level_e        s1_level;
+  } sst_l2_dup_tag_t;
 
   // context key, everything in sst_ctx_t except the ASID
   typedef struct packed {
@@ -42,11 +64,12 @@ package sst_l2_pkg;
     logic [WAY_ID_W-1:0]  way;
   } sst_l2_way_ref_t;
 
-  typedef enum logic [1:0] {
-    MSHR_FREE    = 2'd0,
-    MSHR_PENDING = 2'd1,
-    MSHR_WALKING = 2'd2,
-    MSHR_BACKOFF = 2'd3
+  typedef enum logic [2:0] {
+    MSHR_FREE    = 3'd0,
+    MSHR_PENDING = 3'd1,
+    MSHR_WALKING = 3'd2,
+    MSHR_BACKOFF = 3'd3,
+    MSHR_DROPPED = 3'd4
   } sst_l2_mshr_state_e;
 
   // ---------------------------------------------------------------------------

@@ -30,8 +30,58 @@ module sst_l2_slice
     output sst_walk_req_t slice_pool_walk,
     input  logic          pool_slice_walk_ready,
     input  logic          pool_slice_rsp_valid,
-    input  sst_walk_rsp_t pool_slice_rsp
+    input  sst_walk_rsp_t pool_slice_rsp,
+
+    // shootdown ring node
+    input  logic                           ring_slice_msg_valid,
+    input  sst_inval_msg_t                 ring_slice_msg,
+    input  logic           [MAX_CORES-1:0] ring_retire,
+    output logic           [MAX_CORES-1:0] slice_ring_done
 );
+
+  // ---------------------------------------------------------------------------
+  // Invalidation descriptors and MSHR epochs
+  // ---------------------------------------------------------------------------
+  logic           [MAX_CORES-1:0] desc_active;
+  sst_fence_t     [MAX_CORES-1:0] desc_fence;
+  logic           [   N_MSHR-1:0] walk_sent;
+  logic                           check_valid;
+  logic           [MSHR_ID_W-1:0] check_mshr;
+  logic                           check_marked;
+  sst_cover_key_t                 check_key;
+  logic           [MAX_CORES-1:0] check_cover;
+  logic                           check_cover_arriving;
+  logic                           check_drop;
+  logic           [   N_MSHR-1:0] holder_wait;
+
+  // A result the pool marked counts as covered by every watched descriptor,
+  // so the MSHR waits for their retire before it walks again.
+  always_comb begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      check_cover[issuer] = check_marked || sst_fence_covers(desc_fence[issuer], check_key);
+    end
+  end
+
+  assign check_cover_arriving = check_marked || sst_fence_covers(ring_slice_msg.fence, check_key);
+
+  sst_walk_epoch #(
+      .N_HOLDERS(N_MSHR)
+  ) u_epoch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .arrive_valid        (ring_slice_msg_valid),
+      .arrive_msg          (ring_slice_msg),
+      .retire              (ring_retire),
+      .holder_send         (walk_sent),
+      .check_valid         (check_valid),
+      .check_holder        (check_mshr),
+      .check_cover         (check_cover),
+      .check_cover_arriving(check_cover_arriving),
+      .check_drop          (check_drop),
+      .holder_wait         (holder_wait),
+      .desc_active         (desc_active),
+      .desc_fence          (desc_fence)
+  );
 
   // ---------------------------------------------------------------------------
   // Request register
@@ -64,6 +114,9 @@ module sst_l2_slice
   assign ctx_pinned = mshr_pinned
       | (compare_valid_q ? (VM_TABLE_SIZE'(1'b1) << compare_ctx_tag_q) : '0);
 
+  logic            [VM_TABLE_SIZE-1:0] ctx_valid;
+  sst_l2_ctx_key_t                     ctx_key   [VM_TABLE_SIZE];
+
   sst_l2_ctx_table u_ctx_table (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -71,7 +124,9 @@ module sst_l2_slice
       .lookup_ctx    (read_req_q.ctx),
       .lookup_ctx_tag(read_ctx_tag),
       .pinned        (ctx_pinned),
-      .alloc_valid   (ctx_alloc)
+      .alloc_valid   (ctx_alloc),
+      .table_valid   (ctx_valid),
+      .table_key     (ctx_key)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,64 +134,146 @@ module sst_l2_slice
     else compare_valid_q <= read_valid_q;
   end
 
+  // ---------------------------------------------------------------------------
+  // Read stage: coverage by active invalidations
+  // ---------------------------------------------------------------------------
+  // A hit entry matches the request above its combined page size, so its
+  // coverage depends only on its first-stage size and global bit. Both are
+  // unknown until the compare, so every pair is tested here and the compare
+  // selects one. A message arriving now is taken from the ring directly.
+  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] read_cover;
+  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q;
+
+  always_comb begin
+    sst_fence_t     fence;
+    sst_cover_key_t key;
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      fence = desc_fence[issuer];
+      if (ring_slice_msg_valid && ring_slice_msg.issuer == CORE_ID_W'(issuer)) begin
+        fence = ring_slice_msg.fence;
+      end
+      for (int unsigned is_global = 0; is_global < 2; is_global++) begin
+        for (int unsigned level = 0; level < N_BANKS; level++) begin
+          key.virt                             = read_req_q.ctx.virt;
+          key.vmid                             = read_req_q.ctx.vmid;
+          key.asid                             = read_req_q.ctx.asid;
+          key.is_global                        = is_global[0];
+          key.vpn                              = read_req_q.vpn;
+          key.s1_level                         = sst_level_e'(level);
+          read_cover[issuer][is_global][level] = sst_fence_covers(fence, key);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       compare_req_q     <= read_req_q;
       compare_ctx_tag_q <= read_ctx_tag;
+      compare_cover_q   <= read_cover;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Arrays
   // ---------------------------------------------------------------------------
-  localparam int unsigned BANK_SETS[N_BANKS] = '{L2_4K_SETS, L2_2M_SETS, L2_1G_SETS, L2_512G_SETS};
-  localparam int unsigned BANK_WAYS[N_BANKS] = '{L2_4K_WAYS, L2_SP_WAYS, L2_SP_WAYS, L2_SP_WAYS};
-  localparam int unsigned BANK_LSB[N_BANKS] = '{0, 9, 18, 30};
+  logic            [      N_BANKS-1:0]                                bank_hit;
+  logic            [      N_BANKS-1:0]                                bank_hit_dirty;
+  logic            [     WAY_ID_W-1:0]                                bank_hit_way      [N_BANKS];
+  sst_l2_entry_t                                                      bank_hit_entry    [N_BANKS];
+  logic            [      N_BANKS-1:0]                                bank_fill;
+  logic            [      N_BANKS-1:0][   WAY_ID_W-1:0]               bank_fill_way;
 
-  logic            [ N_BANKS-1:0] bank_hit;
-  logic            [ N_BANKS-1:0] bank_hit_dirty;
-  logic            [WAY_ID_W-1:0] bank_hit_way   [N_BANKS];
-  sst_l2_entry_t                  bank_hit_entry [N_BANKS];
-  logic            [ N_BANKS-1:0] bank_fill;
+  // invalidation engine to the banks
+  logic            [      N_BANKS-1:0][  DUP_ROW_W-1:0]               scan_row;
+  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0]               scan_valid;
+  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] scan_ctx_tag;
+  logic                                                               inval_clear_valid;
+  logic            [      N_BANKS-1:0][  DUP_ROW_W-1:0]               inval_clear_row;
+  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0]               inval_clear_hits;
+  logic                                                               flash_valid;
+  logic            [VM_TABLE_SIZE-1:0]                                flash_scope;
 
-  logic                           fill_valid;
-  sst_l2_entry_t                  fill_entry;
-  logic            [VM_TAG_W-1:0] fill_ctx_tag;
-  sst_l2_way_ref_t                fill_way_ref;
-  logic                           fill_write;
+  logic                                                               fill_valid;
+  sst_l2_entry_t                                                      fill_entry;
+  logic            [     VM_TAG_W-1:0]                                fill_ctx_tag;
+  sst_l2_way_ref_t                                                    fill_way_ref;
+  logic                                                               fill_write;
 
   assign fill_write = fill_valid && cfg.l2_enable;
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
     assign bank_fill[bank] = fill_write && (fill_entry.leaf.s1_level == sst_level_e'(unsigned'(bank)));
 
+    localparam int unsigned ENTRIES = BANK_ROW_SETS[bank] * BANK_WAYS[bank];
+
     sst_l2_array #(
         .SETS     (BANK_SETS[bank]),
         .WAYS     (BANK_WAYS[bank]),
-        .INDEX_LSB(BANK_LSB[bank])
+        .INDEX_LSB(BANK_LSB[bank]),
+        .ROW_SETS (BANK_ROW_SETS[bank])
     ) u_array (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .enable         (cfg.l2_enable),
-        .read_valid     (read_valid_q),
-        .read_vpn       (read_req_q.vpn),
-        .compare_vpn    (compare_req_q.vpn),
-        .compare_asid   (compare_req_q.ctx.asid),
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(cfg.l2_enable),
+        .read_valid(read_valid_q),
+        .read_vpn(read_req_q.vpn),
+        .compare_vpn(compare_req_q.vpn),
+        .compare_asid(compare_req_q.ctx.asid),
         .compare_ctx_tag(compare_ctx_tag_q),
-        .compare_ctx    (compare_req_q.ctx),
-        .hit            (bank_hit[bank]),
-        .hit_dirty      (bank_hit_dirty[bank]),
-        .hit_way        (bank_hit_way[bank]),
-        .hit_entry      (bank_hit_entry[bank]),
-        .fill_valid     (bank_fill[bank]),
-        .fill_entry     (fill_entry),
-        .fill_ctx_tag   (fill_ctx_tag),
+        .compare_ctx(compare_req_q.ctx),
+        .hit(bank_hit[bank]),
+        .hit_dirty(bank_hit_dirty[bank]),
+        .hit_way(bank_hit_way[bank]),
+        .hit_entry(bank_hit_entry[bank]),
+        .fill_valid(bank_fill[bank]),
+        .fill_entry(fill_entry),
+        .fill_ctx_tag(fill_ctx_tag),
         .fill_way_forced(fill_way_ref.valid && (fill_way_ref.bank == BANK_ID_W'(unsigned'(bank)))),
-        .fill_way       (fill_way_ref.way),
-        .clear_valid    (ctx_alloc),
-        .clear_ctx_tag  (read_ctx_tag)
+        .fill_way(fill_way_ref.way),
+        .fill_way_used(bank_fill_way[bank]),
+        .clear_valid(ctx_alloc),
+        .clear_ctx_tag(read_ctx_tag),
+        .scan_row(scan_row[bank]),
+        .scan_valid(scan_valid[bank][ENTRIES-1:0]),
+        .scan_ctx_tag(scan_ctx_tag[bank][ENTRIES-1:0]),
+        .inval_clear_valid(inval_clear_valid),
+        .inval_clear_row(inval_clear_row[bank]),
+        .inval_clear_hits(inval_clear_hits[bank][ENTRIES-1:0]),
+        .flash_valid(flash_valid),
+        .flash_scope(flash_scope)
     );
+
+    if (ENTRIES < ROW_ENTRIES) begin : g_scan_tie
+      assign scan_valid[bank][ROW_ENTRIES-1:ENTRIES]   = '0;
+      assign scan_ctx_tag[bank][ROW_ENTRIES-1:ENTRIES] = '0;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Invalidation engine
+  // ---------------------------------------------------------------------------
+  sst_inval_engine u_inval_engine (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ring_slice_msg_valid(ring_slice_msg_valid),
+      .ring_slice_msg      (ring_slice_msg),
+      .slice_ring_done     (slice_ring_done),
+      .desc_fence          (desc_fence),
+      .ctx_valid           (ctx_valid),
+      .ctx_key             (ctx_key),
+      .fill_bank           (bank_fill),
+      .fill_entry          (fill_entry),
+      .fill_way            (bank_fill_way),
+      .scan_row            (scan_row),
+      .scan_valid          (scan_valid),
+      .scan_ctx_tag        (scan_ctx_tag),
+      .inval_clear_valid   (inval_clear_valid),
+      .inval_clear_row     (inval_clear_row),
+      .inval_clear_hits    (inval_clear_hits),
+      .flash_valid         (flash_valid),
+      .flash_scope         (flash_scope)
+  );
 
   // ---------------------------------------------------------------------------
   // Compare stage: bank select, D set preferred
@@ -150,6 +287,8 @@ module sst_l2_slice
   logic                          hit_dirty;
   logic                          is_store;
   logic                          hit_use;
+  logic                          hit_covered;
+  logic                          hit_given;
   logic                          miss;
 
   assign bank_candidates = (|(bank_hit & bank_hit_dirty)) ? (bank_hit & bank_hit_dirty) : bank_hit;
@@ -168,11 +307,24 @@ module sst_l2_slice
     end
   end
 
+  // A hit that an active invalidation covers is answered as a miss, because
+  // the engine may not have reached its entry yet.
+  always_comb begin
+    hit_covered = 1'b0;
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (desc_active[issuer]
+          && compare_cover_q[issuer][hit_entry.leaf.s1_perm.g][hit_entry.leaf.s1_level]) begin
+        hit_covered = 1'b1;
+      end
+    end
+  end
+
   assign hit_any   = cfg.l2_enable && (|bank_hit);
   assign hit_dirty = |(bank_hit & bank_hit_dirty);
   assign is_store  = (compare_req_q.attr.access == ACCESS_STORE);
   assign hit_use   = hit_any && (hit_dirty || !is_store);
-  assign miss      = compare_valid_q && !hit_use;
+  assign hit_given = hit_use && !hit_covered;
+  assign miss      = compare_valid_q && !hit_given;
 
   // ---------------------------------------------------------------------------
   // MSHRs
@@ -216,6 +368,13 @@ module sst_l2_slice
       .pool_slice_walk_ready(pool_slice_walk_ready),
       .pool_slice_rsp_valid (pool_slice_rsp_valid),
       .pool_slice_rsp       (pool_slice_rsp),
+      .walk_sent            (walk_sent),
+      .check_valid          (check_valid),
+      .check_mshr           (check_mshr),
+      .check_marked         (check_marked),
+      .check_key            (check_key),
+      .check_drop           (check_drop),
+      .holder_wait          (holder_wait),
       .slice_xbar_cpl_valid (slice_xbar_cpl_valid),
       .slice_xbar_cpl       (slice_xbar_cpl),
       .fill_valid           (fill_valid),
@@ -230,14 +389,16 @@ module sst_l2_slice
   sst_leaf_t hit_leaf;
 
   always_comb begin
-    hit_leaf      = hit_entry.leaf;
-    hit_leaf.ppn  = sst_page_in_leaf(hit_entry.leaf.ppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
-    hit_leaf.gppn = sst_page_in_leaf(hit_entry.leaf.gppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
+    hit_leaf = hit_entry.leaf;
+    hit_leaf.ppn =
+        sst_page_in_leaf(hit_entry.leaf.ppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
+    hit_leaf.gppn =
+        sst_page_in_leaf(hit_entry.leaf.gppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slice_xbar_lookup_valid <= 1'b0;
-    else slice_xbar_lookup_valid <= compare_valid_q && (hit_use || retry);
+    else slice_xbar_lookup_valid <= compare_valid_q && (hit_given || retry);
   end
 
   always_ff @(posedge clk) begin

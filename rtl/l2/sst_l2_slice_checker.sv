@@ -48,7 +48,21 @@ module sst_l2_slice_checker
     input sst_l2_mshr_state_e                 mshr_state       [N_MSHR],
     input logic                               mshr_result_valid,
     input sst_walk_rsp_t                      mshr_result,
-    input logic                               fill_valid
+    input logic                               fill_valid,
+    input logic               [   N_MSHR-1:0] holder_wait,
+    input logic                               mshr_drop,
+    input logic                               mshr_complete,
+
+    // invalidation engine
+    input logic                           ring_slice_msg_valid,
+    input sst_inval_msg_t                 ring_slice_msg,
+    input logic           [MAX_CORES-1:0] ring_retire,
+    input logic           [MAX_CORES-1:0] slice_ring_done,
+    input logic           [MAX_CORES-1:0] desc_active,
+    input logic                           sweep_read,
+    input logic                           va_read,
+    input logic                           held_valid_q,
+    input logic           [MAX_CORES-1:0] sweep_members_q
 );
 
   function automatic logic [DEST_W-1:0] waiter_bit(logic [L1_ID_W-1:0] l1,
@@ -161,6 +175,55 @@ module sst_l2_slice_checker
       fill_valid |-> mshr_result.result.fault == FAULT_NONE)
   else $error("fill of a faulting walk");
 
+  a_drop_not_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_drop |-> !mshr_complete && !fill_valid)
+  else $error("dropped walk result filled or answered");
+
+  for (genvar id = 0; id < N_MSHR; id++) begin : g_mshr_wait
+    a_pending_not_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mshr_state[id] == MSHR_PENDING |-> !holder_wait[id])
+    else $error("MSHR pending while its re-send is held");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invalidation engine
+  // ---------------------------------------------------------------------------
+  // Exactly one done pulse per arrival, before the issuer retires.
+  logic [MAX_CORES-1:0] done_owed_q;
+  logic [MAX_CORES-1:0] arrive_bit;
+
+  assign arrive_bit = ring_slice_msg_valid ? (MAX_CORES'(1) << ring_slice_msg.issuer) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_owed_q <= '0;
+    else done_owed_q <= (done_owed_q & ~slice_ring_done) | arrive_bit;
+  end
+
+  a_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (slice_ring_done & ~done_owed_q) == '0)
+  else $error("done pulse for an issuer with no message in progress");
+
+  a_arrive_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (arrive_bit & done_owed_q) == '0)
+  else $error("message from an issuer whose previous message is not done");
+
+  a_retire_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_retire & done_owed_q & ~slice_ring_done) == '0)
+  else $error("retire before the slice reported done");
+
+  a_sweep_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_read |=> !sweep_read)
+  else $error("sweep read in two consecutive cycles");
+
+  a_held_lookup_served :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> va_read && !sweep_read)
+  else $error("address lookup waited more than one cycle");
+
+  a_member_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (sweep_members_q & ~desc_active) == '0)
+  else $error("sweep member without an active descriptor");
+
   // ---------------------------------------------------------------------------
   // Walk request handshake
   // ---------------------------------------------------------------------------
@@ -239,5 +302,17 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .mshr_state             (u_mshr.state_q),
     .mshr_result_valid      (u_mshr.result_valid_q),
     .mshr_result            (u_mshr.result_q),
-    .fill_valid             (fill_write)
+    .fill_valid             (fill_write),
+    .holder_wait            (holder_wait),
+    .mshr_drop              (u_mshr.drop),
+    .mshr_complete          (u_mshr.complete),
+    .ring_slice_msg_valid   (ring_slice_msg_valid),
+    .ring_slice_msg         (ring_slice_msg),
+    .ring_retire            (ring_retire),
+    .slice_ring_done        (slice_ring_done),
+    .desc_active            (desc_active),
+    .sweep_read             (u_inval_engine.sweep_read),
+    .va_read                (u_inval_engine.va_read),
+    .held_valid_q           (u_inval_engine.held_valid_q),
+    .sweep_members_q        (u_inval_engine.sweep_members_q)
 );

@@ -41,27 +41,51 @@ module tb_l2;
   } send_t;
 
   typedef struct packed {
-    logic [N_IDS-1:0] waiters;
-    sst_attr_t        first_attr;
-    sst_ctx_t         ctx;
-    logic [VPN_W-1:0] vpn;
-    bit               walking;
-    int               mshr;
-    longint           rewalk_cycle;
+    logic [N_IDS-1:0]     waiters;
+    sst_attr_t            first_attr;
+    sst_ctx_t             ctx;
+    logic [VPN_W-1:0]     vpn;
+    bit                   walking;
+    int                   mshr;
+    longint               rewalk_cycle;
+    logic [MAX_CORES-1:0] wait_on;
+    int                   first_l1;
   } model_mshr_t;
 
   typedef struct packed {
     logic [ASID_W-1:0] asid;
     sst_leaf_t         leaf;
+    logic              virt;
+    logic [VMID_W-1:0] vmid;
+    logic [VPN_W-1:0]  vpn;
+    longint            revoked_until;
   } installed_t;
 
+  // watch: invalidations active at the send or arrived since; lost: one of
+  // them was overwritten by its issuer's next message
   typedef struct packed {
-    int               mshr;
-    logic [VPN_W-1:0] vpn;
-    sst_ctx_t         ctx;
-    sst_attr_t        attr;
-    longint           due;
+    int                   mshr;
+    logic [VPN_W-1:0]     vpn;
+    sst_ctx_t             ctx;
+    sst_attr_t            attr;
+    longint               due;
+    logic [MAX_CORES-1:0] watch;
+    bit                   lost;
   } walk_t;
+
+  typedef struct packed {
+    walk_t           walk;
+    sst_walk_rsp_t   rsp;
+    longint unsigned mkey;
+    bit              found;
+    longint          check_at;
+  } answer_t;
+
+  typedef struct packed {
+    int         issuer;
+    sst_fence_t fence;
+    longint     at;
+  } fence_send_t;
 
   typedef struct packed {
     longint unsigned mkey;
@@ -72,20 +96,24 @@ module tb_l2;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic             clk;
-  logic             rst_n = 1'b0;
-  sst_cfg_t         cfg;
-  logic             req_valid = 1'b0;
-  sst_l2_req_t      req;
-  logic             lookup_valid;
-  sst_lookup_lane_t lookup;
-  logic             cpl_valid;
-  sst_cpl_lane_t    cpl;
-  logic             walk_valid;
-  sst_walk_req_t    walk;
-  logic             walk_ready = 1'b0;
-  logic             rsp_valid = 1'b0;
-  sst_walk_rsp_t    rsp;
+  logic                             clk;
+  logic                             rst_n = 1'b0;
+  sst_cfg_t                         cfg;
+  logic                             req_valid = 1'b0;
+  sst_l2_req_t                      req;
+  logic                             lookup_valid;
+  sst_lookup_lane_t                 lookup;
+  logic                             cpl_valid;
+  sst_cpl_lane_t                    cpl;
+  logic                             walk_valid;
+  sst_walk_req_t                    walk;
+  logic                             walk_ready = 1'b0;
+  logic                             rsp_valid = 1'b0;
+  sst_walk_rsp_t                    rsp;
+  logic                             msg_valid = 1'b0;
+  sst_inval_msg_t                   msg;
+  logic             [MAX_CORES-1:0] retire;
+  logic             [MAX_CORES-1:0] done;
 
   sst_l2_slice #(
       .SLICE_ID(SLICE)
@@ -103,7 +131,11 @@ module tb_l2;
       .slice_pool_walk        (walk),
       .pool_slice_walk_ready  (walk_ready),
       .pool_slice_rsp_valid   (rsp_valid),
-      .pool_slice_rsp         (rsp)
+      .pool_slice_rsp         (rsp),
+      .ring_slice_msg_valid   (msg_valid),
+      .ring_slice_msg         (msg),
+      .ring_retire            (retire),
+      .slice_ring_done        (done)
   );
 
   initial clk = 1'b0;
@@ -166,6 +198,7 @@ module tb_l2;
   int fault_percent = 5;
   int rewalk_percent = 3;
   int force_rewalk_count = 0;
+  int force_global = -1;
 
   function automatic int pick_level(longint unsigned hash, sst_mode_e mode, int forced);
     int draw;
@@ -213,6 +246,7 @@ module tb_l2;
       gpage = (VPN_W'(base) & VPN_W'(36'hf_ffff_ffff) & ~low_mask(s1_level)) |
           (vpn & low_mask(s1_level));
       leaf.s1_perm = pick_perm(mix(base), !ctx.virt ? base[20] : 1'b0, 1'b1);
+      if (force_global >= 0) leaf.s1_perm.g = force_global[0];
     end else begin
       s1_level = 3;
       gpage = vpn;
@@ -256,6 +290,7 @@ module tb_l2;
     result.slice                 = SLICE_ID_W'(SLICE);
     result.mshr                  = MSHR_ID_W'(pending.mshr);
     result.rewalk                = 1'b0;
+    result.dropped               = 1'b0;
     result.result.fault          = FAULT_NONE;
     result.result.fault_gpa      = '0;
     result.result.fault_implicit = 1'b0;
@@ -290,45 +325,69 @@ module tb_l2;
   // ---------------------------------------------------------------------------
   // Scoreboard state
   // ---------------------------------------------------------------------------
-  longint                    cycle = 0;
-  int                        errors = 0;
-  bit            [N_IDS-1:0] outstanding;
-  request_t                  request_of              [  N_IDS];
-  outcome_e                  outcome                 [  N_IDS];
-  sst_l2_rsp_t               outcome_rsp             [  N_IDS];
-  int                        issued_id               [      8];
-  send_t                     send_queue              [      $];
-  model_mshr_t               mshrs                   [longint unsigned];
-  walk_t                     walks                   [      $];
-  expected_cpl_t             expected                [      $];
-  installed_t                installed               [longint unsigned] [$];
-  int                        walk_count              [longint unsigned];
-  int                        reset_cycles = 0;
-  bit                        random_traffic = 0;
-  bit                        thrash = 0;
-  int                        random_percent = 70;
-  int                        walk_ready_percent = 80;
-  int                        latency_max = 40;
-  bit                        hold_walks = 0;
-  int                        hits = 0;
-  int                        retries = 0;
-  int                        completions = 0;
-  int                        walks_seen = 0;
-  int                        rewalks_seen = 0;
-  int                        resets_seen = 0;
+  longint                         cycle = 0;
+  int                             errors = 0;
+  bit             [    N_IDS-1:0] outstanding;
+  request_t                       request_of              [    N_IDS];
+  outcome_e                       outcome                 [    N_IDS];
+  sst_l2_rsp_t                    outcome_rsp             [    N_IDS];
+  int                             issued_id               [        8];
+  send_t                          send_queue              [        $];
+  model_mshr_t                    mshrs                   [longint unsigned];
+  walk_t                          walks                   [        $];
+  expected_cpl_t                  expected                [        $];
+  installed_t                     installed               [longint unsigned] [$];
+  int                             walk_count              [longint unsigned];
+  int                             reset_cycles = 0;
+  bit                             random_traffic = 0;
+  bit                             thrash = 0;
+  int                             random_percent = 70;
+  int                             walk_ready_percent = 80;
+  int                             latency_max = 40;
+  bit                             hold_walks = 0;
+  int                             hits = 0;
+  int                             retries = 0;
+  int                             completions = 0;
+  int                             walks_seen = 0;
+  int                             rewalks_seen = 0;
+  int                             resets_seen = 0;
 
-  longint                    reset_release_cycle = 0;
-  logic                      rst_n_last = 1'b0;
-  sst_ctx_t                  ctx_pool                [  N_CTX];
-  logic          [VPN_W-1:0] page_pool               [N_PAGES];
+  longint                         reset_release_cycle = 0;
+  logic                           rst_n_last = 1'b0;
+  sst_ctx_t                       ctx_pool                [    N_CTX];
+  logic           [    VPN_W-1:0] page_pool               [  N_PAGES];
+
+  // invalidations: one descriptor per issuer as the ring delivers them
+  answer_t                        answering               [        $];
+  fence_send_t                    fence_queue             [        $];
+  sst_fence_t                     applied_fences          [        $];
+  sst_fence_t                     fence_of                [MAX_CORES];
+  longint                         fence_arrive            [MAX_CORES];
+  longint                         fence_retire            [MAX_CORES];
+  longint                         fence_done              [MAX_CORES];
+  longint                         retire_at               [MAX_CORES];
+  bit             [MAX_CORES-1:0] fence_owed;
+  bit                             auto_retire = 1;
+  int                             retire_delay = 0;
+  int                             force_marked_count = 0;
+  int                             drops_seen = 0;
+  int                             fences_seen = 0;
+  bit                             random_fences = 0;
+  int                             latency_max_of          [        3];
+  int                             va_arrivals_since       [MAX_CORES];
+  int                             latency_count_of        [        3];
+  logic           [MAX_CORES-1:0] retire_next = '0;
+  logic           [MAX_CORES-1:0] retire_q = '0;
+  logic                           msg_valid_next = 1'b0;
+  sst_inval_msg_t                 msg_next;
 
   // next-cycle inputs, applied on the rising edge
-  logic                      rst_n_next = 1'b0;
-  logic                      req_valid_next;
-  sst_l2_req_t               req_next;
-  logic                      walk_ready_next;
-  logic                      rsp_valid_next;
-  sst_walk_rsp_t             rsp_next;
+  logic                           rst_n_next = 1'b0;
+  logic                           req_valid_next;
+  sst_l2_req_t                    req_next;
+  logic                           walk_ready_next;
+  logic                           rsp_valid_next;
+  sst_walk_rsp_t                  rsp_next;
 
   function automatic void fail(string message);
     errors++;
@@ -347,6 +406,67 @@ module tb_l2;
     walks.delete();
     expected.delete();
     installed.delete();
+    answering.delete();
+    fence_queue.delete();
+    fence_owed = '0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      fence_arrive[issuer] = NEVER;
+      fence_retire[issuer] = NEVER;
+      fence_done[issuer]   = -NEVER;
+      retire_at[issuer]    = NEVER;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Invalidation coverage, from the fence type table
+  // ---------------------------------------------------------------------------
+  function automatic bit model_covers(sst_fence_t fence, bit virt, logic [VMID_W-1:0] vmid,
+                                      logic [ASID_W-1:0] asid, bit is_global, logic [VPN_W-1:0] vpn,
+                                      int s1_level);
+    bit               in_scope;
+    bit               same_asid;
+    bit               in_leaf;
+    logic [VPN_W-1:0] fence_vpn;
+    fence_vpn = VPN_W'(fence.addr >> 12);
+    in_scope  = fence.virt ? (virt && vmid == fence.vmid) : !virt;
+    same_asid = !is_global && asid == fence.asid;
+    in_leaf   = (vpn >> (9 * s1_level)) == (fence_vpn >> (9 * s1_level));
+    case (fence.kind)
+      FENCE_VS_VA_ASID: return in_scope && same_asid && in_leaf;
+      FENCE_VS_ASID:    return in_scope && same_asid;
+      FENCE_VS_VA:      return in_scope && in_leaf;
+      FENCE_VS_ALL:     return in_scope;
+      FENCE_G_GPA:      return virt && (fence.all_vmids || vmid == fence.vmid);
+      FENCE_G_VMID:     return virt && vmid == fence.vmid;
+      FENCE_G_ALL:      return virt;
+      default:          return 0;
+    endcase
+  endfunction
+
+  // A fault or rewalk has no leaf and is tested as a non-global 512 GiB page.
+  function automatic bit result_covered(sst_fence_t fence, sst_ctx_t ctx, logic [VPN_W-1:0] vpn,
+                                        sst_walk_rsp_t result);
+    bit usable;
+    usable = !result.rewalk && result.result.fault == FAULT_NONE;
+    return model_covers(
+        fence,
+        ctx.virt,
+        ctx.vmid,
+        ctx.asid,
+        usable && result.result.leaf.s1_perm.g,
+        vpn,
+        usable ? int'(result.result.leaf.s1_level) : 3
+    );
+  endfunction
+
+  function automatic bit fence_active(int issuer, longint at);
+    return fence_arrive[issuer] <= at && fence_retire[issuer] >= at;
+  endfunction
+
+  function automatic int kind_class(sst_fence_kind_e kind);
+    if (kind == FENCE_VS_VA_ASID || kind == FENCE_VS_VA) return 0;
+    if (kind == FENCE_VS_ASID) return 1;
+    return 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -354,8 +474,12 @@ module tb_l2;
   // ---------------------------------------------------------------------------
   function automatic void install(sst_ctx_t ctx, logic [VPN_W-1:0] vpn, sst_leaf_t leaf);
     installed_t entry;
-    entry.asid = ctx.asid;
-    entry.leaf = leaf;
+    entry.asid          = ctx.asid;
+    entry.leaf          = leaf;
+    entry.virt          = ctx.virt;
+    entry.vmid          = ctx.vmid;
+    entry.vpn           = vpn;
+    entry.revoked_until = NEVER;
     installed[install_key(context_hash(ctx), vpn, int'(leaf.level))].push_back(entry);
   endfunction
 
@@ -369,6 +493,7 @@ module tb_l2;
       foreach (installed[key][index]) begin
         if (installed[key][index].asid != request.ctx.asid && !installed[key][index].leaf.s1_perm.g)
           continue;
+        if (cycle > installed[key][index].revoked_until) continue;
         expected_leaf      = installed[key][index].leaf;
         expected_leaf.ppn  = with_low_bits(expected_leaf.ppn, request.vpn, level);
         expected_leaf.gppn = with_low_bits(expected_leaf.gppn, request.vpn, level);
@@ -447,6 +572,7 @@ module tb_l2;
       entry.vpn          = request_of[id].vpn;
       entry.mshr         = -1;
       entry.rewalk_cycle = -NEVER;
+      entry.first_l1     = id >> MISS_ID_W;
       mshrs[key]         = entry;
     end
   endfunction
@@ -464,9 +590,17 @@ module tb_l2;
     end
     if (mshrs[key].walking) fail($sformatf("second walk for vpn %h", walk.vpn));
     if (walk.attr != mshrs[key].first_attr) fail("walk not made for the first waiter's access");
+    if (int'(walk.requester) != mshrs[key].first_l1)
+      fail("walk requester is not the first waiter's L1");
     if (walk.ctx != mshrs[key].ctx) fail("walk context differs from the request");
     if (cycle - mshrs[key].rewalk_cycle < REWALK_WAIT)
       fail("walk repeated too early after a rewalk");
+    if (mshrs[key].wait_on != '0)
+      fail($sformatf(
+           "dropped walk for vpn %h sent again before issuers %h retired",
+           walk.vpn,
+           mshrs[key].wait_on
+           ));
     foreach (mshrs[other]) begin
       if (mshrs[other].walking && mshrs[other].mshr == int'(walk.mshr))
         fail("MSHR number in use twice");
@@ -480,40 +614,158 @@ module tb_l2;
     pending.ctx  = walk.ctx;
     pending.attr = walk.attr;
     pending.due  = hold_walks ? NEVER : cycle + $urandom_range(latency_max, 2);
+    pending.lost = 0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++)
+    pending.watch[issuer] = fence_active(issuer, cycle);
     walks.push_back(pending);
   endfunction
 
+  // The result is checked by the MSHR in the cycle after it is presented.
   function automatic void check_walk_result();
-    longint unsigned key;
-    bit              found;
-    expected_cpl_t   next;
+    bit found;
     if (!rsp_valid) return;
+    if (answering.size() == 0 || answering[0].check_at != cycle + 1) begin
+      fail("walk result the testbench did not send");
+      return;
+    end
     found = 1'b0;
     foreach (mshrs[entry]) begin
       if (mshrs[entry].walking && mshrs[entry].mshr == int'(rsp.mshr)) begin
-        key   = entry;
+        answering[0].mkey = entry;
         found = 1'b1;
       end
     end
+    answering[0].found = found;
     if (!found) begin
       fail("walk result without a walk");
       return;
     end
-    mshrs[key].walking = 1'b0;
-    if (rsp.rewalk) begin
+    mshrs[answering[0].mkey].walking = 1'b0;
+  endfunction
+
+  function automatic void evaluate_result();
+    answer_t                         answer;
+    expected_cpl_t                   next;
+    longint unsigned                 key;
+    logic            [MAX_CORES-1:0] covering;
+    logic            [MAX_CORES-1:0] waiting;
+    bit                              marked;
+    if (answering.size() == 0 || answering[0].check_at != cycle) return;
+    answer = answering.pop_front();
+    if (!answer.found) return;
+    key    = answer.mkey;
+    marked = answer.rsp.dropped;
+
+    // runs before this cycle's arrival is recorded, which is tested on its own
+    // The re-send waits for covering descriptors that are still active and
+    // for the arriving one, never for a retired one it overwrites.
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      covering[issuer] = answer.walk.watch[issuer] &&
+          (marked || result_covered(fence_of[issuer], mshrs[key].ctx, mshrs[key].vpn, answer.rsp));
+      waiting[issuer] = covering[issuer] && !retire[issuer] && fence_arrive[issuer] != NEVER
+          && fence_retire[issuer] == NEVER;
+    end
+    if (msg_valid && (marked || result_covered(
+            msg.fence, mshrs[key].ctx, mshrs[key].vpn, answer.rsp
+        ))) begin
+      covering[msg.issuer] = 1'b1;
+      waiting[msg.issuer]  = 1'b1;
+    end
+    if (marked || answer.walk.lost || covering != '0) begin
+      drops_seen++;
+      mshrs[key].wait_on = waiting;
+      return;
+    end
+    if (answer.rsp.rewalk) begin
       rewalks_seen++;
-      mshrs[key].rewalk_cycle = cycle;
+      mshrs[key].rewalk_cycle = cycle - 1;
       return;
     end
     next.mkey       = key;
     next.rsp.retry  = 1'b0;
-    next.rsp.result = rsp.result;
-    next.cycle      = cycle;
+    next.rsp.result = answer.rsp.result;
+    next.cycle      = cycle - 1;
     expected.push_back(next);
-    if (rsp.result.fault == FAULT_NONE && cfg.l2_enable && sst_ad_ok(
-            ACCESS_LOAD, mshrs[key].ctx, rsp.result.leaf
+    if (answer.rsp.result.fault == FAULT_NONE && cfg.l2_enable && sst_ad_ok(
+            ACCESS_LOAD, mshrs[key].ctx, answer.rsp.result.leaf
         )) begin
-      install(mshrs[key].ctx, mshrs[key].vpn, rsp.result.leaf);
+      install(mshrs[key].ctx, mshrs[key].vpn, answer.rsp.result.leaf);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ring node: arrivals, done pulses and retires
+  // ---------------------------------------------------------------------------
+  function automatic void check_arrival();
+    int issuer;
+    if (!msg_valid) return;
+    issuer = int'(msg.issuer);
+    fences_seen++;
+    foreach (walks[index]) if (walks[index].watch[issuer]) walks[index].lost = 1;
+    foreach (answering[index])
+    if (answering[index].walk.watch[issuer]) answering[index].walk.lost = 1;
+    foreach (walks[index]) walks[index].watch[issuer] = 1'b1;
+    foreach (answering[index]) answering[index].walk.watch[issuer] = 1'b1;
+    fence_of[issuer]     = msg.fence;
+    fence_arrive[issuer] = cycle;
+    fence_retire[issuer] = NEVER;
+    fence_owed[issuer]   = 1'b1;
+    retire_at[issuer]    = NEVER;
+    if (kind_class(msg.fence.kind) == 0) begin
+      for (int other = 0; other < MAX_CORES; other++) va_arrivals_since[other]++;
+    end
+    va_arrivals_since[issuer] = 0;
+
+    // a covered entry may be returned only from a compare before the arrival
+    foreach (installed[key]) begin
+      foreach (installed[key][index]) begin
+        if (model_covers(
+                msg.fence,
+                installed[key][index].virt,
+                installed[key][index].vmid,
+                installed[key][index].asid,
+                installed[key][index].leaf.s1_perm.g,
+                installed[key][index].vpn,
+                int'(installed[key][index].leaf.s1_level)
+            ) && installed[key][index].revoked_until > cycle + 1) begin
+          installed[key][index].revoked_until = cycle + 1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_done();
+    int latency;
+    int kind;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (!done[issuer]) continue;
+      if (!fence_owed[issuer]) begin
+        fail($sformatf("done for issuer %0d with no message in progress", issuer));
+        continue;
+      end
+      fence_owed[issuer] = 1'b0;
+      fence_done[issuer] = cycle;
+      latency = int'(cycle - fence_arrive[issuer]);
+      kind    = kind_class(fence_of[issuer].kind);
+      if (latency < 2) fail($sformatf("issuer %0d done %0d cycles after arrival", issuer, latency));
+      if (kind == 0 && latency > 3) fail($sformatf("address fence done after %0d cycles", latency));
+      if (kind == 2 && latency != 2)
+        fail($sformatf("VM-scoped fence done after %0d cycles", latency));
+      if (kind == 1 && latency > 129 + va_arrivals_since[issuer])
+        fail($sformatf("ASID fence done after %0d cycles", latency));
+      if (latency > latency_max_of[kind]) latency_max_of[kind] = latency;
+      latency_count_of[kind]++;
+      if (auto_retire && retire_delay > 0) retire_at[issuer] = cycle + retire_delay;
+    end
+  endfunction
+
+  function automatic void check_retire();
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (!retire[issuer]) continue;
+      if (fence_owed[issuer]) fail($sformatf("testbench retired issuer %0d before done", issuer));
+      fence_retire[issuer] = cycle;
+      retire_at[issuer]    = NEVER;
+      foreach (mshrs[key]) mshrs[key].wait_on[issuer] = 1'b0;
     end
   endfunction
 
@@ -632,15 +884,47 @@ module tb_l2;
     outstanding[next.id] = 1'b1;
   endfunction
 
+  function automatic void plan_fence(fence_send_t next);
+    msg_valid_next  = 1'b1;
+    msg_next.issuer = CORE_ID_W'(next.issuer);
+    msg_next.dest   = '1;
+    msg_next.fence  = next.fence;
+  endfunction
+
+  // any type, operands drawn from the context and page pools
+  function automatic void plan_random_fence();
+    int          issuer;
+    sst_ctx_t    ctx;
+    fence_send_t next;
+    issuer = $urandom_range(MAX_CORES - 1);
+    if (fence_owed[issuer] || (fence_arrive[issuer] != NEVER && fence_retire[issuer] == NEVER))
+      return;
+    ctx                  = ctx_pool[$urandom_range(N_CTX-1)];
+    next.issuer          = issuer;
+    next.at              = 0;
+    next.fence.kind      = sst_fence_kind_e'($urandom_range(6));
+    next.fence.virt      = ctx.virt;
+    next.fence.vmid      = ctx.vmid;
+    next.fence.all_vmids = ($urandom_range(3) == 0);
+    next.fence.asid      = ctx.asid;
+    next.fence.addr      = {14'b0, fit_vpn(ctx, page_pool[$urandom_range(N_PAGES-1)]), 12'h0};
+    next.fence.addr      = next.fence.addr | VA_W'($urandom_range(4095));
+    plan_fence(next);
+  endfunction
+
   function automatic void plan_next_cycle();
     send_t next;
     int    id;
     int    pick;
 
-    req_valid_next  = 1'b0;
-    req_next        = '0;
-    rsp_valid_next  = 1'b0;
-    rsp_next        = '0;
+    req_valid_next = 1'b0;
+    req_next       = '0;
+    rsp_valid_next = 1'b0;
+    rsp_next       = '0;
+    msg_valid_next = 1'b0;
+    msg_next       = '0;
+    for (int issuer = 0; issuer < MAX_CORES; issuer++)
+    retire_next[issuer] = (retire_at[issuer] == cycle + 1);
     walk_ready_next = ($urandom_range(99) < walk_ready_percent);
 
     if (reset_cycles > 0) begin
@@ -671,11 +955,29 @@ module tb_l2;
       end
     end
 
+    // invalidation message, at most one a cycle
+    if (fence_queue.size() > 0) begin
+      if (fence_queue[0].at <= cycle + 1) plan_fence(fence_queue.pop_front());
+    end else if (random_fences && $urandom_range(999) < 15) begin
+      plan_random_fence();
+    end
+
     // walk result, at most one a cycle
     foreach (walks[index]) begin
       if (walks[index].due <= cycle + 1) begin
+        answer_t answer;
         rsp_valid_next = 1'b1;
         rsp_next       = walk_result(walks[index]);
+        if (force_marked_count > 0) begin
+          force_marked_count--;
+          rsp_next.dropped = 1'b1;
+        end
+        answer.walk     = walks[index];
+        answer.rsp      = rsp_next;
+        answer.mkey     = 0;
+        answer.found    = 0;
+        answer.check_at = cycle + 2;
+        answering.push_back(answer);
         walks.delete(index);
         break;
       end
@@ -690,6 +992,10 @@ module tb_l2;
     if (!rst_n) begin
       model_clear();
     end else begin
+      evaluate_result();
+      check_arrival();
+      check_done();
+      check_retire();
       check_lookup_lane(answered_id);
       track_miss(answered_id);
       check_walk_request();
@@ -707,7 +1013,14 @@ module tb_l2;
     walk_ready <= walk_ready_next;
     rsp_valid  <= rsp_valid_next;
     rsp        <= rsp_next;
+    msg_valid  <= msg_valid_next;
+    msg        <= msg_next;
+    retire_q   <= retire_next;
   end
+
+  // A retire in the done cycle itself leaves only the valid clear between a
+  // covered entry and the next lookup.
+  assign retire = retire_q | ((auto_retire && retire_delay == 0) ? done : '0);
 
   // ---------------------------------------------------------------------------
   // Test helpers
@@ -739,9 +1052,35 @@ module tb_l2;
             ),
             walks.size()
         );
-    end while (send_queue.size() > 0 || outstanding != '0 || walks.size() > 0 ||
-               expected.size() > 0 || mshrs.num() > 0);
+    end while (send_queue.size() > 0 || outstanding != '0 || walks.size() > 0 || expected.size() >
+               0 || mshrs.num() > 0 || answering.size() > 0 || fence_queue.size() > 0 ||
+               msg_valid_next || msg_valid || fence_owed != '0 || pending_retire());
     repeat (4) @(posedge clk);
+  endtask
+
+  function automatic bit pending_retire();
+    for (int issuer = 0; issuer < MAX_CORES; issuer++) if (retire_at[issuer] != NEVER) return 1;
+    return 0;
+  endfunction
+
+  task automatic send_fence(int issuer, sst_fence_kind_e kind, sst_ctx_t ctx, logic [VPN_W-1:0] vpn,
+                            longint at = 0, bit all_vmids = 0);
+    fence_send_t next;
+    next.issuer          = issuer;
+    next.at              = at;
+    next.fence.kind      = kind;
+    next.fence.virt      = ctx.virt;
+    next.fence.vmid      = ctx.vmid;
+    next.fence.all_vmids = all_vmids;
+    next.fence.asid      = ctx.asid;
+    next.fence.addr      = {14'b0, vpn, 12'h9a8};
+    fence_queue.push_back(next);
+    applied_fences.push_back(next.fence);
+  endtask
+
+  task automatic retire_issuer(int issuer);
+    retire_at[issuer] = cycle + 2;
+    repeat (3) @(posedge clk);
   endtask
 
   task automatic release_walks();
@@ -1093,6 +1432,346 @@ module tb_l2;
     expect_outcome(2, OUT_DONE, "first request after reset");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Invalidation tests
+  // ---------------------------------------------------------------------------
+  // Looks a page up and expects a hit unless a fence sent since the test
+  // started covers the entry, by the testbench's own coverage model.
+  task automatic expect_survivor(int id, sst_ctx_t ctx, logic [VPN_W-1:0] vpn, bit is_global,
+                                 int s1_level, string what);
+    bit alive;
+    alive = 1'b1;
+    foreach (applied_fences[index]) begin
+      if (model_covers(
+              applied_fences[index], ctx.virt, ctx.vmid, ctx.asid, is_global, vpn, s1_level
+          )) begin
+        alive = 1'b0;
+      end
+    end
+    send(id, vpn, ctx, ACCESS_LOAD);
+    wait_quiet();
+    expect_outcome(id, alive ? OUT_HIT : OUT_DONE, what);
+  endtask
+
+  task automatic measure(string name, int issuer);
+    $display("MEASURE slice_done_latency type=%s cycles=%0d", name,
+             fence_done[issuer] - fence_arrive[issuer]);
+  endtask
+
+  // ring_slice_done_after_clear: the issuer retires in the done cycle, so a
+  // lookup after done meets only the valid bits.
+  task automatic test_ring_slice_done_after_clear();
+    sst_ctx_t ctx;
+    longint   arrival;
+    int       after_done;
+    ctx            = make_ctx(0, MODE_SV39, MODE_BARE, 5, 0, 11001, 0);
+    force_s1_level = 0;
+    force_g_level  = 0;
+    force_global   = 0;
+    send(0, 38'h0_0331, ctx, ACCESS_LOAD);
+    wait_quiet();
+    auto_retire  = 1;
+    retire_delay = 0;
+    arrival      = cycle + 10;
+    hold_walks   = 1;
+    send_fence(3, FENCE_VS_VA_ASID, ctx, 38'h0_0331, arrival);
+    for (int step = -4; step < 10; step++)
+      send(16 + step + 4, 38'h0_0331, ctx, ACCESS_LOAD, arrival + step);
+    repeat (20) @(posedge clk);
+    release_walks();
+    wait_quiet();
+    if (fence_done[3] - fence_arrive[3] != 2) fail("address fence done latency");
+    measure("VA_ASID", 3);
+    after_done = -1;
+    for (int id = 16; id < 30; id++) if (request_of[id].issue == fence_done[3] + 1) after_done = id;
+    if (after_done < 0) fail("no lookup in the cycle after done");
+    else expect_outcome(after_done, OUT_DONE, "lookup in the cycle after done");
+    for (int id = 16; id < 30; id++) begin
+      if (request_of[id].issue + LOOKUP_LATENCY > arrival + 1 && outcome[id] == OUT_HIT)
+        fail($sformatf("id %0d hit a covered entry after the arrival", id));
+    end
+    set_quiet_walker();
+    force_global = -1;
+  endtask
+
+  // slice_walk_result_in_arrival_cycle: the result is checked against a fence
+  // arriving in the check cycle; one cycle later the fill escapes the check but
+  // the duplicate-tag read finds it.
+  task automatic test_slice_walk_result_in_arrival_cycle();
+    sst_ctx_t             ctx;
+    logic     [VPN_W-1:0] vpn;
+    longint               due;
+    for (int offset = -1; offset <= 1; offset++) begin
+      ctx            = make_ctx(1, MODE_SV39, MODE_SV39, 6, 9, 11100 + offset, 11200);
+      vpn            = 38'h0_0440 + offset + 1;
+      force_s1_level = 0;
+      force_g_level  = 0;
+      auto_retire    = 0;
+      hold_walks     = 1;
+      send(offset + 1, vpn, ctx, ACCESS_LOAD);
+      repeat (8) @(posedge clk);
+      if (walks.size() != 1) fail("arrival cycle: walk missing");
+      due          = cycle + 6;
+      walks[0].due = due;
+      hold_walks   = 0;
+
+      // the MSHR checks the result in cycle due + 1
+      send_fence(4, FENCE_VS_VA, ctx, vpn, due + 1 + offset);
+      repeat (30) @(posedge clk);
+      if (offset <= 0) begin
+        if (outcome[offset+1] != OUT_NONE) fail("arrival cycle: covered result was answered");
+        if (walks_for(ctx, vpn) != 1) fail("arrival cycle: walked again before the retire");
+      end else begin
+        expect_outcome(offset + 1, OUT_DONE, "arrival cycle: result before the arrival");
+      end
+      retire_issuer(4);
+      wait_quiet();
+      expect_outcome(offset + 1, OUT_DONE, "arrival cycle: answered after the retire");
+      if (walks_for(ctx, vpn) != ((offset <= 0) ? 2 : 1))
+        fail($sformatf("arrival cycle offset %0d: %0d walks", offset, walks_for(ctx, vpn)));
+
+      // the entry left behind must be the re-walked one, or none
+      send(8, vpn, ctx, ACCESS_FETCH);
+      wait_quiet();
+      expect_outcome(8, (offset <= 0) ? OUT_HIT : OUT_DONE, "arrival cycle: entry after the fence");
+    end
+    auto_retire = 1;
+    set_quiet_walker();
+  endtask
+
+  // the slice half of ring_superpage_va_fence_other_page
+  task automatic test_ring_superpage_va_fence_other_page();
+    sst_ctx_t ctx;
+    ctx = make_ctx(1, MODE_SV48, MODE_SV48, 7, 12, 11300, 11400);
+    applied_fences.delete();
+    force_s1_level = 1;
+    force_g_level  = 0;
+    force_global   = 0;
+    send(0, 38'h1_2340_0200, ctx, ACCESS_LOAD);
+    send(1, 38'h1_2340_0317, ctx, ACCESS_LOAD);
+    send(2, 38'h1_2340_0517, ctx, ACCESS_LOAD);
+    wait_quiet();
+    send(3, 38'h1_2340_0317, ctx, ACCESS_FETCH);
+    send(4, 38'h1_2340_0517, ctx, ACCESS_FETCH);
+    wait_quiet();
+    expect_outcome(3, OUT_HIT, "superpage: second page cached");
+    expect_outcome(4, OUT_HIT, "superpage: other leaf cached");
+    send_fence(1, FENCE_VS_VA_ASID, ctx, 38'h1_2340_0200);
+    wait_quiet();
+    measure("VA_ASID", 1);
+    expect_survivor(5, ctx, 38'h1_2340_0317, 0, 1, "superpage: other page of the fenced leaf");
+    expect_survivor(6, ctx, 38'h1_2340_0517, 0, 1, "superpage: page of another leaf");
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // global-bit entries survive an ASID fence, other ASIDs too
+  task automatic test_global_survives();
+    sst_ctx_t fenced;
+    sst_ctx_t other;
+    fenced = make_ctx(0, MODE_SV39, MODE_BARE, 21, 0, 11500, 0);
+    other  = make_ctx(0, MODE_SV39, MODE_BARE, 22, 0, 11500, 0);
+    applied_fences.delete();
+    force_s1_level = 0;
+    force_g_level  = 0;
+    force_global   = 1;
+    send(0, 38'h0_1101, fenced, ACCESS_LOAD);
+    send(1, 38'h0_1202, fenced, ACCESS_LOAD);
+    wait_quiet();
+    force_global = 0;
+    send(2, 38'h0_1303, fenced, ACCESS_LOAD);
+    send(3, 38'h0_1404, other, ACCESS_LOAD);
+    wait_quiet();
+    send_fence(6, FENCE_VS_ASID, fenced, '0);
+    wait_quiet();
+    measure("ASID", 6);
+    expect_survivor(4, fenced, 38'h0_1101, 1, 0, "global entry after an ASID fence");
+    expect_survivor(5, fenced, 38'h0_1202, 1, 0, "global entry after an ASID fence");
+    expect_survivor(6, other, 38'h0_1202, 1, 0, "global entry seen from another ASID");
+    expect_survivor(7, fenced, 38'h0_1303, 0, 0, "non-global entry of the fenced ASID");
+    expect_survivor(8, other, 38'h0_1404, 0, 0, "entry of another ASID");
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // rule 2: the sweep reaches row 63 last, so a covered entry there is still
+  // valid long after the arrival and must be answered as a miss
+  task automatic test_covered_hit_is_miss();
+    sst_ctx_t ctx;
+    longint   arrival;
+    ctx            = make_ctx(0, MODE_SV48, MODE_BARE, 31, 0, 11600, 0);
+    force_s1_level = 0;
+    force_g_level  = 0;
+    force_global   = 0;
+    send(0, 38'h0_557e, ctx, ACCESS_LOAD);
+    wait_quiet();
+    arrival = cycle + 5;
+    send_fence(7, FENCE_VS_ASID, ctx, '0, arrival);
+    send(1, 38'h0_557e, ctx, ACCESS_LOAD, arrival + 20);
+    repeat (30) @(posedge clk);
+    if (!fence_owed[7]) fail("rule 2: sweep finished before the lookup");
+    if (u_dut.g_bank[0].u_array.valid_q[7'h7e] == '0)
+      fail("rule 2: entry already cleared, the case is not exercised");
+    wait_quiet();
+    expect_outcome(1, OUT_DONE, "rule 2: hit on a covered entry");
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // a lookup every cycle through a sweep, with address fences mid-sweep
+  task automatic test_sweep_lookups();
+    sst_ctx_t fenced;
+    sst_ctx_t other;
+    longint   arrival;
+    int       id;
+    fenced = make_ctx(1, MODE_SV39, MODE_SV39, 41, 5, 11700, 11800);
+    other  = make_ctx(1, MODE_SV39, MODE_SV39, 42, 5, 11700, 11800);
+    applied_fences.delete();
+    force_s1_level = 0;
+    force_g_level  = 0;
+    force_global   = 0;
+    for (int page = 0; page < 32; page++) send(page, 38'h0_2000 + page * 4, other, ACCESS_LOAD);
+    for (int page = 0; page < 32; page++)
+      send(32 + page, 38'h0_3000 + page * 4, fenced, ACCESS_LOAD);
+    wait_quiet();
+    arrival = cycle + 6;
+    send_fence(8, FENCE_VS_ASID, fenced, '0, arrival);
+    send_fence(9, FENCE_VS_VA, other, 38'h0_2004, arrival + 37);
+    send_fence(10, FENCE_VS_VA, other, 38'h0_2008, arrival + 38);
+    send_fence(11, FENCE_VS_VA_ASID, other, 38'h0_200c, arrival + 39);
+    send_fence(12, FENCE_VS_VA_ASID, other, 38'h0_2010, arrival + 40);
+    for (int step = 0; step < 136; step++) begin
+      id = 64 + step % 64;
+      send(id, 38'h0_2000 + ((step % 32) * 4), other, ACCESS_LOAD, arrival + step);
+      if (step % 64 == 63) begin
+        repeat (58) @(posedge clk);
+      end
+    end
+    wait_quiet();
+    measure("ASID", 8);
+    measure("VA", 9);
+    measure("VA", 10);
+    measure("VA_ASID", 11);
+    measure("VA_ASID", 12);
+    for (int issuer = 9; issuer <= 12; issuer++) begin
+      if (fence_done[issuer] - fence_arrive[issuer] > 3)
+        fail($sformatf("address fence of issuer %0d waited more than one cycle", issuer));
+    end
+    for (int page = 0; page < 32; page += 5) begin
+      expect_survivor(page, fenced, 38'h0_3000 + page * 4, 0, 0, "sweep: entry of the fenced ASID");
+    end
+    expect_survivor(5, other, 38'h0_2014, 0, 0, "sweep: entry of another ASID");
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // two ASID fences join the sweep at different rows
+  task automatic test_two_sweeps();
+    sst_ctx_t first;
+    sst_ctx_t second;
+    sst_ctx_t other;
+    longint   arrival;
+    first  = make_ctx(0, MODE_SV39, MODE_BARE, 51, 0, 11900, 0);
+    second = make_ctx(0, MODE_SV39, MODE_BARE, 52, 0, 11900, 0);
+    other  = make_ctx(0, MODE_SV39, MODE_BARE, 53, 0, 11900, 0);
+    applied_fences.delete();
+    force_s1_level = 0;
+    force_g_level  = 0;
+    force_global   = 0;
+    for (int page = 0; page < 20; page++) begin
+      send(page, 38'h0_4000 + page * 6, first, ACCESS_LOAD);
+      send(20 + page, 38'h0_4001 + page * 6, second, ACCESS_LOAD);
+      send(40 + page, 38'h0_4002 + page * 6, other, ACCESS_LOAD);
+    end
+    wait_quiet();
+    arrival = cycle + 4;
+    send_fence(13, FENCE_VS_ASID, first, '0, arrival);
+    send_fence(14, FENCE_VS_ASID, second, '0, arrival + 41);
+    repeat (60) @(posedge clk);
+    if (u_dut.u_inval_engine.sweep_end_row_q[13] == u_dut.u_inval_engine.sweep_end_row_q[14])
+      fail("two sweeps: both fences joined at one row");
+    wait_quiet();
+    measure("ASID", 13);
+    measure("ASID", 14);
+    if (fence_done[14] - fence_done[13] < 30)
+      fail("two sweeps: second fence finished with the first");
+    for (int page = 0; page < 20; page += 3) begin
+      expect_survivor(page, first, 38'h0_4000 + page * 6, 0, 0, "two sweeps: first ASID");
+      expect_survivor(20 + page, second, 38'h0_4001 + page * 6, 0, 0, "two sweeps: second ASID");
+      expect_survivor(40 + page, other, 38'h0_4002 + page * 6, 0, 0, "two sweeps: other ASID");
+    end
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // every VM-scoped type clears exactly its scope
+  task automatic test_vm_scopes();
+    sst_ctx_t                    ctx      [6];
+    logic            [VPN_W-1:0] vpn      [6];
+    sst_fence_kind_e             kind     [6];
+    int                          fence_ctx[6];
+    bit                          all      [6];
+    string                       name     [6];
+    ctx[0] = make_ctx(0, MODE_SV39, MODE_BARE, 61, 0, 12000, 0);
+    ctx[1] = make_ctx(1, MODE_SV39, MODE_SV39, 61, 3, 12001, 12100);
+    ctx[2] = make_ctx(1, MODE_SV39, MODE_SV39, 62, 3, 12001, 12100);
+    ctx[3] = make_ctx(1, MODE_BARE, MODE_SV39, 0, 3, 0, 12100);
+    ctx[4] = make_ctx(1, MODE_SV48, MODE_SV48, 61, 4, 12002, 12101);
+    ctx[5] = make_ctx(0, MODE_SV48, MODE_BARE, 63, 0, 12003, 0);
+    for (int index = 0; index < 6; index++) vpn[index] = 38'h0_5000 + index * 3;
+    kind = '{FENCE_VS_ALL, FENCE_VS_ALL, FENCE_G_GPA, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL};
+    fence_ctx = '{0, 1, 2, 0, 4, 0};
+    all = '{0, 0, 0, 1, 0, 0};
+    name = '{"VS_ALL_host", "VS_ALL_guest", "G_GPA", "G_GPA_all", "G_VMID", "G_ALL"};
+    force_s1_level = 0;
+    force_g_level = 0;
+    force_global = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 6; index++) send(index, vpn[index], ctx[index], ACCESS_LOAD);
+      wait_quiet();
+      applied_fences.delete();
+      send_fence(round, kind[round], ctx[fence_ctx[round]], vpn[0], 0, all[round]);
+      wait_quiet();
+      measure(name[round], round);
+      for (int index = 0; index < 6; index++) begin
+        expect_survivor(8 + index, ctx[index], vpn[index], 0, 0, $sformatf(
+                        "%s, context %0d", name[round], index));
+      end
+    end
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // a result the pool marked waits for the retire of the watched fences
+  task automatic test_marked_result();
+    sst_ctx_t ctx;
+    ctx         = make_ctx(1, MODE_SV39, MODE_SV39, 71, 6, 12200, 12300);
+    auto_retire = 0;
+    hold_walks  = 1;
+    send(0, 38'h0_6606, ctx, ACCESS_STORE);
+    repeat (8) @(posedge clk);
+    send_fence(15, FENCE_VS_VA, ctx, 38'h0_7707);
+    repeat (8) @(posedge clk);
+    force_marked_count = 1;
+    release_walks();
+    repeat (40) @(posedge clk);
+    if (walks_for(ctx, 38'h0_6606) != 1) fail("marked result: walked again before the retire");
+    if (outcome[0] != OUT_NONE) fail("marked result: answered");
+    retire_issuer(15);
+    wait_quiet();
+    expect_outcome(0, OUT_DONE, "marked result: answered after the retire");
+    if (walks_for(ctx, 38'h0_6606) != 2) fail("marked result: expected two walks");
+
+    // with nothing watched the walk is sent again at once
+    force_marked_count = 1;
+    send(1, 38'h0_6607, ctx, ACCESS_LOAD);
+    wait_quiet();
+    expect_outcome(1, OUT_DONE, "marked result, no fence");
+    if (walks_for(ctx, 38'h0_6607) != 2) fail("marked result, no fence: expected two walks");
+    auto_retire = 1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic with resets
   // ---------------------------------------------------------------------------
@@ -1121,6 +1800,10 @@ module tb_l2;
   // ---------------------------------------------------------------------------
   initial begin
     cfg = CFG_RESET;
+    for (int kind = 0; kind < 3; kind++) begin
+      latency_max_of[kind]   = 0;
+      latency_count_of[kind] = 0;
+    end
     for (int id = 0; id < N_IDS; id++) outcome[id] = OUT_NONE;
     model_clear();
     build_pools();
@@ -1144,14 +1827,37 @@ module tb_l2;
     test_disable();
     test_rewalk();
     test_reset_first_cycle();
+    do_reset();
+    test_ring_slice_done_after_clear();
+    test_slice_walk_result_in_arrival_cycle();
+    test_ring_superpage_va_fence_other_page();
+    test_global_survives();
+    do_reset();
+    test_covered_hit_is_miss();
+    test_sweep_lookups();
+    test_two_sweeps();
+    test_vm_scopes();
+    test_marked_result();
     $display("directed tests done at cycle %0d, %0d errors", cycle, errors);
 
     test_random(100000, 12000, 0);
+
+    // fences of every type among the lookups, retired after a random delay
+    random_fences = 1;
+    retire_delay  = 3;
+    test_random(60000, 0, 0);
+    random_fences = 0;
+    retire_delay  = 0;
 
     // every request of a few pages under more contexts than the table holds
     test_random(50000, 0, 1);
     $display("random: %0d hits, %0d retries, %0d completions, %0d walks, %0d rewalks, %0d resets",
              hits, retries, completions, walks_seen, rewalks_seen, resets_seen);
+    $display("fences: %0d arrivals, %0d dropped walk results", fences_seen, drops_seen);
+    $display(
+        "MEASURE slice_done_latency_max address=%0d asid=%0d vm=%0d (over %0d, %0d, %0d fences)",
+        latency_max_of[0], latency_max_of[1], latency_max_of[2], latency_count_of[0],
+        latency_count_of[1], latency_count_of[2]);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("RESULT: PASS l2");

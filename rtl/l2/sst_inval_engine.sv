@@ -1,0 +1,357 @@
+// =============================================================================
+// sst_inval_engine.sv : slice invalidation engine
+// =============================================================================
+
+module sst_inval_engine
+  import sst_pkg::*;
+  import sst_l2_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ring node
+    input  logic                           ring_slice_msg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the destination set only concerns the L1 nodes
+    input  sst_inval_msg_t                 ring_slice_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [MAX_CORES-1:0] slice_ring_done,
+
+    // descriptors of the node
+    input sst_fence_t [MAX_CORES-1:0] desc_fence,
+
+    // context table
+    input logic            [VM_TABLE_SIZE-1:0] ctx_valid,
+    input sst_l2_ctx_key_t                     ctx_key  [VM_TABLE_SIZE],
+
+    // fills, mirrored into the duplicate tags
+    input logic          [N_BANKS-1:0]               fill_bank,
+    input sst_l2_entry_t                             fill_entry,
+    input logic          [N_BANKS-1:0][WAY_ID_W-1:0] fill_way,
+
+    // row scan of the valid and context-tag flops
+    output logic [N_BANKS-1:0][  DUP_ROW_W-1:0]               scan_row,
+    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0]               scan_valid,
+    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] scan_ctx_tag,
+
+    // valid clears
+    output logic                                      inval_clear_valid,
+    output logic [      N_BANKS-1:0][  DUP_ROW_W-1:0] inval_clear_row,
+    output logic [      N_BANKS-1:0][ROW_ENTRIES-1:0] inval_clear_hits,
+    output logic                                      flash_valid,
+    output logic [VM_TABLE_SIZE-1:0]                  flash_scope
+);
+
+  localparam int unsigned DUP_W = $bits(sst_l2_dup_tag_t);
+
+  // ---------------------------------------------------------------------------
+  // Message decode
+  // ---------------------------------------------------------------------------
+  logic                 arrive_va;
+  logic                 arrive_asid;
+  logic                 arrive_vm;
+  logic [MAX_CORES-1:0] arrive_onehot;
+
+  always_comb begin
+    arrive_va   = 1'b0;
+    arrive_asid = 1'b0;
+    arrive_vm   = 1'b0;
+    case (ring_slice_msg.fence.kind)
+      FENCE_VS_VA_ASID, FENCE_VS_VA:                        arrive_va = ring_slice_msg_valid;
+      FENCE_VS_ASID:                                        arrive_asid = ring_slice_msg_valid;
+      FENCE_VS_ALL, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL: arrive_vm = ring_slice_msg_valid;
+      default:                                              ;
+    endcase
+  end
+
+  assign arrive_onehot = MAX_CORES'(1'b1) << ring_slice_msg.issuer;
+
+  // ---------------------------------------------------------------------------
+  // Read slot: held address lookup, sweep, arriving address lookup
+  // ---------------------------------------------------------------------------
+  // The sweep reads at most every second cycle. An address lookup that lost
+  // its arrival cycle to a sweep read is held and always takes the next one,
+  // so no address lookup waits more than one cycle.
+  logic                       held_valid_q;
+  sst_fence_t                 held_fence_q;
+  logic       [CORE_ID_W-1:0] held_issuer_q;
+
+  logic       [MAX_CORES-1:0] sweep_members_q;
+  logic       [DUP_ROW_W-1:0] sweep_end_row_q   [MAX_CORES];
+  logic       [DUP_ROW_W-1:0] sweep_row_q;
+  logic                       sweep_read_last_q;
+
+  logic                       sweep_read;
+  logic                       va_read;
+  sst_fence_t                 va_fence;
+  logic       [CORE_ID_W-1:0] va_issuer;
+  logic       [MAX_CORES-1:0] sweep_members;
+
+  assign sweep_members = sweep_members_q | (arrive_asid ? arrive_onehot : '0);
+  assign sweep_read    = (|sweep_members) && !sweep_read_last_q && !held_valid_q;
+  assign va_read       = held_valid_q || (arrive_va && !sweep_read);
+  assign va_fence      = held_valid_q ? held_fence_q : ring_slice_msg.fence;
+  assign va_issuer     = held_valid_q ? held_issuer_q : ring_slice_msg.issuer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q      <= 1'b0;
+      sweep_row_q       <= '0;
+      sweep_read_last_q <= 1'b0;
+    end else begin
+      held_valid_q      <= arrive_va && (held_valid_q || sweep_read);
+      sweep_read_last_q <= sweep_read;
+      if (sweep_read) sweep_row_q <= sweep_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_va) begin
+      held_fence_q  <= ring_slice_msg.fence;
+      held_issuer_q <= ring_slice_msg.issuer;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan rows
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the set index bits of the address select rows
+  logic [VPN_W-1:0] va_vpn;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign va_vpn = va_fence.addr[VPN_W+OFFSET_W-1:OFFSET_W];
+
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_scan_row
+    localparam int unsigned SET_W = $clog2(BANK_SETS[bank]);
+    localparam int unsigned ROW_SHIFT = $clog2(BANK_ROW_SETS[bank]);
+
+    assign scan_row[bank] = sweep_read ? sweep_row_q
+        : DUP_ROW_W'(va_vpn[BANK_LSB[bank]+:SET_W] >> ROW_SHIFT);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Duplicate tag RAMs, one per way and set of a row
+  // ---------------------------------------------------------------------------
+  sst_l2_dup_tag_t                                fill_dup_tag;
+  sst_l2_dup_tag_t [N_BANKS-1:0][ROW_ENTRIES-1:0] dup_tag;
+
+  assign fill_dup_tag.vpn       = fill_entry.vpn;
+  assign fill_dup_tag.asid      = fill_entry.asid;
+  assign fill_dup_tag.is_global = fill_entry.leaf.s1_perm.g;
+  assign fill_dup_tag.s1_level  = fill_entry.leaf.s1_level;
+
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_dup_bank
+    localparam int unsigned SET_W = $clog2(BANK_SETS[bank]);
+    localparam int unsigned ROW_SHIFT = $clog2(BANK_ROW_SETS[bank]);
+    localparam int unsigned DEPTH = BANK_SETS[bank] / BANK_ROW_SETS[bank];
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned WAYS = BANK_WAYS[bank];
+    localparam int unsigned ENTRIES = BANK_ROW_SETS[bank] * WAYS;
+
+    logic [ SET_W-1:0] fill_set;
+    logic [ADDR_W-1:0] fill_row;
+
+    assign fill_set = fill_entry.vpn[BANK_LSB[bank]+:SET_W];
+    assign fill_row = fill_set[SET_W-1:ROW_SHIFT];
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      localparam int unsigned ROW_SET = entry / WAYS;
+      localparam int unsigned WAY = entry % WAYS;
+
+      logic             write_enable;
+      logic [DUP_W-1:0] read_data;
+
+      assign write_enable = fill_bank[bank] && (fill_way[bank] == WAY_ID_W'(WAY))
+          && ((32'(fill_set) & ((32'd1 << ROW_SHIFT) - 1)) == ROW_SET);
+
+      sst_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(DUP_W)
+      ) u_ram (
+          .clk         (clk),
+          .read_enable (sweep_read || va_read),
+          .read_addr   (scan_row[bank][ADDR_W-1:0]),
+          .read_data   (read_data),
+          .write_enable(write_enable),
+          .write_addr  (fill_row),
+          .write_data  (fill_dup_tag)
+      );
+
+      assign dup_tag[bank][entry] = sst_l2_dup_tag_t'(read_data);
+    end
+
+    for (genvar entry = ENTRIES; entry < ROW_ENTRIES; entry++) begin : g_unused
+      assign dup_tag[bank][entry] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compare stage registers
+  // ---------------------------------------------------------------------------
+  // The valid and context-tag flops are sampled with the RAM read, so the
+  // compare sees one consistent picture of the row.
+  logic                                                      compare_valid_q;
+  logic                                                      compare_sweep_q;
+  sst_fence_t                                                compare_fence_q;
+  logic       [CORE_ID_W-1:0]                                compare_issuer_q;
+  logic       [MAX_CORES-1:0]                                compare_members_q;
+  logic       [  N_BANKS-1:0][  DUP_ROW_W-1:0]               compare_row_q;
+  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0]               compare_entry_valid_q;
+  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] compare_ctx_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+      compare_sweep_q <= 1'b0;
+    end else begin
+      compare_valid_q <= sweep_read || va_read;
+      compare_sweep_q <= sweep_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_read || va_read) begin
+      compare_fence_q       <= va_fence;
+      compare_issuer_q      <= va_issuer;
+      compare_members_q     <= sweep_read ? sweep_members : '0;
+      compare_row_q         <= scan_row;
+      compare_entry_valid_q <= scan_valid;
+      compare_ctx_tag_q     <= scan_ctx_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coverage of every entry of the row
+  // ---------------------------------------------------------------------------
+  // The sweep tests each member's own fence, forced to the ASID type so that
+  // no address compare is built for it.
+  sst_fence_t [MAX_CORES-1:0] member_fence;
+
+  always_comb begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      member_fence[issuer]      = desc_fence[issuer];
+      member_fence[issuer].kind = FENCE_VS_ASID;
+    end
+  end
+
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_cover_bank
+    localparam int unsigned ENTRIES = BANK_ROW_SETS[bank] * BANK_WAYS[bank];
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      sst_cover_key_t key;
+      logic           member_hit;
+      logic           covered;
+
+      assign key.virt      = ctx_key[compare_ctx_tag_q[bank][entry]].virt;
+      assign key.vmid      = ctx_key[compare_ctx_tag_q[bank][entry]].vmid;
+      assign key.asid      = dup_tag[bank][entry].asid;
+      assign key.is_global = dup_tag[bank][entry].is_global;
+      assign key.vpn       = dup_tag[bank][entry].vpn;
+      assign key.s1_level  = dup_tag[bank][entry].s1_level;
+
+      always_comb begin
+        member_hit = 1'b0;
+        for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+          if (compare_members_q[issuer] && sst_fence_covers(member_fence[issuer], key)) begin
+            member_hit = 1'b1;
+          end
+        end
+      end
+
+      assign covered = compare_sweep_q ? member_hit : sst_fence_covers(compare_fence_q, key);
+      assign inval_clear_hits[bank][entry] = compare_entry_valid_q[bank][entry] && covered;
+    end
+
+    for (genvar entry = ENTRIES; entry < ROW_ENTRIES; entry++) begin : g_unused
+      assign inval_clear_hits[bank][entry] = 1'b0;
+    end
+  end
+
+  assign inval_clear_valid = compare_valid_q;
+  assign inval_clear_row   = compare_row_q;
+
+  // ---------------------------------------------------------------------------
+  // Sweep membership
+  // ---------------------------------------------------------------------------
+  // A member joins at the current row pointer and leaves after the compare of
+  // the row just before it, so it sees every row exactly once.
+  logic [MAX_CORES-1:0] sweep_finish;
+
+  always_comb begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      sweep_finish[issuer] = compare_valid_q && compare_sweep_q && compare_members_q[issuer]
+          && (compare_row_q[0] == sweep_end_row_q[issuer]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_members_q <= '0;
+    end else begin
+      sweep_members_q <= (sweep_members_q & ~sweep_finish) | (arrive_asid ? arrive_onehot : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (arrive_asid && arrive_onehot[issuer]) sweep_end_row_q[issuer] <= sweep_row_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // VM-tag flash
+  // ---------------------------------------------------------------------------
+  // The in-scope tag vector is registered on arrival and every entry whose
+  // context tag is in it is cleared in the next cycle.
+  logic                     flash_valid_q;
+  logic [    CORE_ID_W-1:0] flash_issuer_q;
+  logic [VM_TABLE_SIZE-1:0] flash_scope_q;
+  logic [VM_TABLE_SIZE-1:0] arrive_scope;
+
+  always_comb begin
+    sst_cover_key_t key;
+    for (int unsigned tag = 0; tag < VM_TABLE_SIZE; tag++) begin
+      key               = '0;
+      key.virt          = ctx_key[tag].virt;
+      key.vmid          = ctx_key[tag].vmid;
+      arrive_scope[tag] = ctx_valid[tag] && sst_fence_covers(ring_slice_msg.fence, key);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flash_valid_q <= 1'b0;
+    else flash_valid_q <= arrive_vm;
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_vm) begin
+      flash_issuer_q <= ring_slice_msg.issuer;
+      flash_scope_q  <= arrive_scope;
+    end
+  end
+
+  assign flash_valid = flash_valid_q;
+  assign flash_scope = flash_scope_q;
+
+  // ---------------------------------------------------------------------------
+  // Done
+  // ---------------------------------------------------------------------------
+  // Registered in the cycle the clear is applied, so the pulse follows it.
+  logic [MAX_CORES-1:0] done_q;
+  logic [MAX_CORES-1:0] done_next;
+
+  always_comb begin
+    done_next = sweep_finish;
+    if (compare_valid_q && !compare_sweep_q) done_next[compare_issuer_q] = 1'b1;
+    if (flash_valid_q) done_next[flash_issuer_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_q <= '0;
+    else done_q <= done_next;
+  end
+
+  assign slice_ring_done = done_q;
+
+endmodule
