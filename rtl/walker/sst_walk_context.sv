@@ -12,6 +12,7 @@ module sst_walk_context
     // allocation
     input logic          pool_ctx_alloc,
     input sst_walk_req_t pool_ctx_alloc_req,
+    input logic          pool_ctx_mark,
 
     // step pipeline
     input logic           sched_ctx_select,
@@ -28,11 +29,13 @@ module sst_walk_context
     input sst_mem_wr_status_e             axi_ctx_wr_status,
 
     output sst_ctx_state_e ctx_state,
+    output logic           ctx_marked,
     output sst_walk_ctx_t  ctx_walk,
     output sst_walk_land_t ctx_land
 );
 
   sst_ctx_state_e state_q;
+  logic           marked_q;
   sst_walk_ctx_t  walk_q;
   sst_walk_land_t land_q;
   logic           landed;
@@ -52,10 +55,27 @@ module sst_walk_context
         CTX_FREE:  if (pool_ctx_alloc) state_q <= CTX_READY;
         CTX_READY: if (sched_ctx_select) state_q <= CTX_STEP;
         CTX_STEP:  if (step_ctx_wb_valid) state_q <= step_ctx_wb_state;
-        CTX_ISSUE: if (issue_ctx_grant) state_q <= CTX_WAIT;
+        CTX_ISSUE: begin
+          if (issue_ctx_grant) state_q <= CTX_WAIT;
+          else if (sched_ctx_select) state_q <= CTX_STEP;
+        end
         CTX_WAIT:  if (landed) state_q <= CTX_READY;
         default:   state_q <= CTX_FREE;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invalidation mark
+  // ---------------------------------------------------------------------------
+  // A walk accepted in the cycle a covering message arrives is marked with it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= 1'b0;
+    end else if (state_q == CTX_FREE) begin
+      marked_q <= pool_ctx_alloc && pool_ctx_mark;
+    end else if (pool_ctx_mark) begin
+      marked_q <= 1'b1;
     end
   end
 
@@ -85,8 +105,9 @@ module sst_walk_context
     end
   end
 
-  assign ctx_state = state_q;
-  assign ctx_walk  = walk_q;
-  assign ctx_land  = land_q;
+  assign ctx_state  = state_q;
+  assign ctx_marked = marked_q;
+  assign ctx_walk   = walk_q;
+  assign ctx_land   = land_q;
 
 endmodule

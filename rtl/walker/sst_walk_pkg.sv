@@ -44,7 +44,8 @@ package sst_walk_pkg;
     STEP_G_PTE      = 3'd2,
     STEP_FINISH     = 3'd3,
     STEP_EXCL_READ  = 3'd4,
-    STEP_EXCL_WRITE = 3'd5
+    STEP_EXCL_WRITE = 3'd5,
+    STEP_G_START    = 3'd6
   } sst_step_kind_e;
 
   // what the G stage is translating
@@ -60,6 +61,33 @@ package sst_walk_pkg;
     AD_S1        = 2'd2,
     AD_G         = 2'd3
   } sst_ad_target_e;
+
+  // walk caches, as named in insert checks
+  typedef enum logic [1:0] {
+    CACHE_VS  = 2'd0,
+    CACHE_G   = 2'd1,
+    CACHE_PTP = 2'd2
+  } sst_walk_cache_e;
+
+  // Probe result of one cache. level is that of the table an entry names, or
+  // of the G-stage leaf for the guest page-table page cache.
+  typedef struct packed {
+    logic             hit;
+    logic [1:0]       level;
+    logic [PPN_W-1:0] ppn;
+    logic             is_global;
+    sst_perm_t        perm;
+  } sst_walk_probe_t;
+
+  typedef struct packed {
+    sst_walk_cache_e  cache;
+    sst_ctx_t         ctx;
+    logic [VPN_W-1:0] page;
+    logic [1:0]       level;
+    logic             is_global;
+    logic [PPN_W-1:0] ppn;
+    sst_perm_t        perm;
+  } sst_walk_insert_t;
 
   // ---------------------------------------------------------------------------
   // Walk context
@@ -176,6 +204,58 @@ package sst_walk_pkg;
     perm.a = pte[PTE_BIT_A];
     perm.d = pte[PTE_BIT_D];
     return perm;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Invalidation scope
+  // ---------------------------------------------------------------------------
+  function automatic logic sst_fence_scope(sst_fence_t fence, sst_ctx_t ctx);
+    return fence.virt ? (ctx.virt && ctx.vmid == fence.vmid) : !ctx.virt;
+  endfunction
+
+  function automatic logic sst_fence_vm(sst_fence_t fence, sst_ctx_t ctx);
+    return ctx.virt && (fence.all_vmids || ctx.vmid == fence.vmid);
+  endfunction
+
+  // The leaf of a walk is unknown until it is read, so a walk is marked by
+  // every message of its ASID or VMID scope, address types included.
+  function automatic logic sst_walk_marked_by(sst_fence_t fence, sst_ctx_t ctx);
+    case (fence.kind)
+      FENCE_VS_VA_ASID, FENCE_VS_ASID: return sst_fence_scope(fence, ctx) && ctx.asid == fence.asid;
+      FENCE_VS_VA, FENCE_VS_ALL:       return sst_fence_scope(fence, ctx);
+      FENCE_G_GPA:                     return sst_fence_vm(fence, ctx);
+      FENCE_G_VMID:                    return ctx.virt && ctx.vmid == fence.vmid;
+      FENCE_G_ALL:                     return ctx.virt;
+      default:                         return 1'b1;
+    endcase
+  endfunction
+
+  // Walk-cache entries follow the cache's own rule. Non-leaf entries go only
+  // with the types without an address, and virtualized VS-stage entries also
+  // with every G-stage type. A GPA message takes every guest page-table page
+  // entry of its VMID, which is wider than the cache clear.
+  function automatic logic sst_insert_covered(sst_fence_t fence, sst_walk_cache_e cache, sst_ctx_t ctx,
+                                              logic is_global);
+    logic g_hit;
+    g_hit = ((fence.kind == FENCE_G_VMID) && ctx.virt && ctx.vmid == fence.vmid)
+         || ((fence.kind == FENCE_G_ALL) && ctx.virt);
+    case (cache)
+      CACHE_VS: begin
+        case (fence.kind)
+          FENCE_VS_VA_ASID: return 1'b0;
+          FENCE_VS_ASID:    return sst_fence_scope(fence, ctx) && ctx.asid == fence.asid && !is_global;
+          FENCE_VS_VA:      return 1'b0;
+          FENCE_VS_ALL:     return sst_fence_scope(fence, ctx);
+          FENCE_G_GPA:      return sst_fence_vm(fence, ctx);
+          FENCE_G_VMID:     return g_hit;
+          FENCE_G_ALL:      return g_hit;
+          default:          return 1'b1;
+        endcase
+      end
+      CACHE_G:   return g_hit;
+      CACHE_PTP: return g_hit || ((fence.kind == FENCE_G_GPA) && sst_fence_vm(fence, ctx));
+      default:   return 1'b1;
+    endcase
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

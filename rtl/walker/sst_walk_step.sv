@@ -13,6 +13,8 @@ module sst_walk_step
     input logic                  rst_n,
     input logic                  cfg_hw_ad_enable,
     input logic [AD_RETRY_W-1:0] cfg_ad_retry_limit,
+    input logic                  cfg_g_probe,
+    input logic                  cfg_ptp_probe,
 
     // selected context
     input logic                          sched_step_valid,
@@ -20,25 +22,46 @@ module sst_walk_step
     input sst_walk_ctx_t                 sched_step_ctx,
     input sst_walk_land_t                sched_step_land,
 
+    // cache probes of the selected context, registered in the caches; each
+    // kind fills only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_walk_probe_t cache_step_vs,
+    input sst_walk_probe_t cache_step_g,
+    input sst_walk_probe_t cache_step_ptp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // marked by a message, now or earlier
+    input logic [N_WALKERS-1:0] pool_step_marked,
+
     // write back to the context
     output logic                          step_ctx_wb_valid,
     output logic           [WALKER_W-1:0] step_ctx_wb_walker,
     output sst_walk_ctx_t                 step_ctx_wb,
     output sst_ctx_state_e                step_ctx_wb_state,
 
+    // walk-cache insert
+    output logic             step_cache_insert_valid,
+    output sst_walk_insert_t step_cache_insert,
+
     // walk result
     output logic          step_rsp_valid,
-    output sst_walk_rsp_t step_rsp
+    output sst_walk_rsp_t step_rsp,
+
+    // fault log
+    output logic            step_log_valid,
+    output sst_log_record_t step_log
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_READ,
     ACT_EXCL_READ,
     ACT_EXCL_WRITE,
     ACT_FINISH,
     ACT_RESTART,
     ACT_RESULT,
-    ACT_REWALK
+    ACT_REWALK,
+    ACT_PROBE,
+    ACT_DROP
   } action_e;
 
   // ---------------------------------------------------------------------------
@@ -76,6 +99,7 @@ module sst_walk_step
   logic      [PTE_W-1:0] pte;
   logic      [PPN_W-1:0] pte_ppn;
   logic      [PPN_W-1:0] gpa_page;
+  logic                  marked;
 
   assign ctx       = cur_q.req.ctx;
   assign attr      = cur_q.req.attr;
@@ -88,6 +112,7 @@ module sst_walk_step
   assign pte       = land_q.rd_data;
   assign pte_ppn   = sst_pte_ppn(pte);
   assign gpa_page  = cur_q.gpa[PA_W-1:OFFSET_W];
+  assign marked    = pool_step_marked[walker_q];
 
   // ---------------------------------------------------------------------------
   // Leaf assembly
@@ -99,7 +124,9 @@ module sst_walk_step
   logic                  need_g_ad;
   logic                  walk_permitted;
 
-  assign s1_page = sst_page_in_leaf(sst_pte_ppn(cur_q.s1_pte), vpn, sst_level_e'(cur_q.s1_pte_level));
+  assign s1_page = sst_page_in_leaf(
+      sst_pte_ppn(cur_q.s1_pte), vpn, sst_level_e'(cur_q.s1_pte_level)
+  );
   assign s1_pte_gpa = sst_table_addr(
       cur_q.s1_table, sst_table_index(vpn, cur_q.s1_level, 1'b0), 1'b0
   );
@@ -121,9 +148,10 @@ module sst_walk_step
 
     // G stage
     if (g_active) begin
-      leaf.g_perm  = sst_pte_perm(cur_q.g_pte);
+      leaf.g_perm = sst_pte_perm(cur_q.g_pte);
       leaf.g_level = sst_level_e'(cur_q.g_pte_level);
-      leaf.ppn     = sst_page_in_leaf(sst_pte_ppn(cur_q.g_pte), gpa_page, sst_level_e'(cur_q.g_pte_level));
+      leaf.ppn =
+          sst_page_in_leaf(sst_pte_ppn(cur_q.g_pte), gpa_page, sst_level_e'(cur_q.g_pte_level));
     end else begin
       leaf.g_perm  = '1;
       leaf.g_level = LEVEL_512G;
@@ -159,6 +187,11 @@ module sst_walk_step
   logic                          ptg_writable;
   logic                          ptg_dirty;
   logic           [    PA_W-1:0] g_fault_gpa;
+  logic                          vs_use;
+  logic           [         1:0] start_level;
+  logic           [   PPN_W-1:0] start_table;
+  logic                          ptp_use;
+  logic                          g_probe;
   sst_walk_ctx_t                 next;
 
   assign g_implicit   = (cur_q.g_goal == GOAL_S1_TABLE);
@@ -176,6 +209,16 @@ module sst_walk_step
   end
 
   assign g_fault_gpa = g_implicit ? cur_q.gpa : {gpa_page, OFFSET_W'(0)};
+
+  // cache hits
+  assign vs_use = s1_active && cache_step_vs.hit;
+  assign start_level = vs_use ? cache_step_vs.level : s1_top;
+  assign start_table = vs_use ? cache_step_vs.ppn : ctx.s1_root;
+
+  // A cached table page leaf needs no A/D update of its own, so its PTE
+  // address is never needed. Any other hit walks the G stage from memory.
+  assign ptp_use = g_implicit && cache_step_ptp.hit && cache_step_ptp.perm.a &&
+      (cache_step_ptp.perm.d || !cache_step_ptp.perm.w);
 
   // target of the current A/D update
   always_comb begin
@@ -207,9 +250,9 @@ module sst_walk_step
     s1_next_addr   = '0;
 
     case (cur_q.step)
-      // root of the first active stage
+      // root of the first active stage, or the deepest cached table
       STEP_START: begin
-        s1_next_addr = sst_table_addr(ctx.s1_root, sst_table_index(vpn, s1_top, 1'b0), 1'b0);
+        s1_next_addr = sst_table_addr(start_table, sst_table_index(vpn, start_level, 1'b0), 1'b0);
         if (s1_active && g_active) begin
           g_begin      = 1'b1;
           g_begin_gpa  = s1_next_addr;
@@ -238,8 +281,10 @@ module sst_walk_step
           if (sst_ppn_misaligned(pte_ppn, cur_q.s1_level)) begin
             fault = FAULT_PAGE;
           end else if (g_active) begin
-            g_begin      = 1'b1;
-            g_begin_gpa  = {sst_page_in_leaf(pte_ppn, vpn, sst_level_e'(cur_q.s1_level)), OFFSET_W'(0)};
+            g_begin = 1'b1;
+            g_begin_gpa = {
+              sst_page_in_leaf(pte_ppn, vpn, sst_level_e'(cur_q.s1_level)), OFFSET_W'(0)
+            };
             g_begin_goal = GOAL_LEAF;
           end else begin
             action = ACT_FINISH;
@@ -284,8 +329,35 @@ module sst_walk_step
           fault_gpa      = g_fault_gpa;
           fault_implicit = 1'b1;
         end else begin
+          action = ACT_READ;
+          read_addr = {
+            sst_page_in_leaf(pte_ppn, gpa_page, sst_level_e'(cur_q.g_level)),
+            cur_q.gpa[OFFSET_W-1:0]
+          };
+        end
+      end
+
+      // G-stage translation from the caches, else from the root
+      STEP_G_START: begin
+        if (ptp_use && !(cache_step_ptp.perm.r && cache_step_ptp.perm.u)) begin
+          fault          = FAULT_GUEST_PAGE;
+          fault_gpa      = g_fault_gpa;
+          fault_implicit = 1'b1;
+        end else if (ptp_use) begin
+          action = ACT_READ;
+          read_addr = {
+            sst_page_in_leaf(cache_step_ptp.ppn, gpa_page, sst_level_e'(cache_step_ptp.level)),
+            cur_q.gpa[OFFSET_W-1:0]
+          };
+        end else if (cache_step_g.hit) begin
+          action = ACT_READ;
+          read_step = STEP_G_PTE;
+          read_addr = sst_table_addr(cache_step_g.ppn,
+                                     sst_table_index(gpa_page, cache_step_g.level, 1'b0), 1'b0);
+        end else begin
           action    = ACT_READ;
-          read_addr = {sst_page_in_leaf(pte_ppn, gpa_page, sst_level_e'(cur_q.g_level)), cur_q.gpa[OFFSET_W-1:0]};
+          read_step = STEP_G_PTE;
+          read_addr = sst_table_addr(ctx.g_root, sst_table_index(gpa_page, g_top, 1'b1), 1'b1);
         end
       end
 
@@ -326,7 +398,9 @@ module sst_walk_step
             if (cur_q.ad_target == AD_PTG_READ) begin
               action = ACT_READ;
               read_addr = {
-                sst_page_in_leaf(sst_pte_ppn(cur_q.ptg_pte), gpa_page, sst_level_e'(cur_q.ptg_level)),
+                sst_page_in_leaf(
+                  sst_pte_ppn(cur_q.ptg_pte), gpa_page, sst_level_e'(cur_q.ptg_level)
+                ),
                 cur_q.gpa[OFFSET_W-1:0]
               };
             end else begin
@@ -350,9 +424,12 @@ module sst_walk_step
       end
     endcase
 
-    // start of a G-stage translation
+    // start of a G-stage translation, through a probe step when a cache is on
+    g_probe = cfg_g_probe || (cfg_ptp_probe && g_begin_goal == GOAL_S1_TABLE);
     if (g_begin) begin
-      if (sst_gpa_in_range(g_begin_gpa, ctx.g_mode)) begin
+      if (sst_gpa_in_range(g_begin_gpa, ctx.g_mode) && g_probe) begin
+        action = ACT_PROBE;
+      end else if (sst_gpa_in_range(g_begin_gpa, ctx.g_mode)) begin
         action = ACT_READ;
         read_step = STEP_G_PTE;
         read_addr = sst_table_addr(
@@ -363,6 +440,14 @@ module sst_walk_step
         fault_implicit = (g_begin_goal == GOAL_S1_TABLE);
         fault_gpa = fault_implicit ? g_begin_gpa : {g_begin_gpa[PA_W-1:OFFSET_W], OFFSET_W'(0)};
       end
+    end
+
+    // A marked walk stops here, so it starts no A/D update after the mark.
+    if (marked) begin
+      action         = ACT_DROP;
+      fault          = FAULT_NONE;
+      fault_gpa      = '0;
+      fault_implicit = 1'b0;
     end
   end
 
@@ -375,9 +460,26 @@ module sst_walk_step
     // position and leaves
     unique case (cur_q.step)
       STEP_START: begin
-        next.s1_level  = s1_top;
-        next.s1_table  = ctx.s1_root;
-        next.s1_global = 1'b0;
+        next.s1_level  = start_level;
+        next.s1_table  = start_table;
+        next.s1_global = vs_use && cache_step_vs.is_global;
+      end
+      STEP_G_START: begin
+        if (ptp_use) begin
+          next.ptg_pte = '0;
+          next.ptg_level = cache_step_ptp.level;
+          next.ptg_addr = '0;
+          next.ptg_pte[PTE_PPN_LSB+:PPN_W] = cache_step_ptp.ppn;
+          next.ptg_pte[PTE_BIT_V] = 1'b1;
+          next.ptg_pte[PTE_BIT_R] = cache_step_ptp.perm.r;
+          next.ptg_pte[PTE_BIT_W] = cache_step_ptp.perm.w;
+          next.ptg_pte[PTE_BIT_X] = cache_step_ptp.perm.x;
+          next.ptg_pte[PTE_BIT_U] = cache_step_ptp.perm.u;
+          next.ptg_pte[PTE_BIT_A] = cache_step_ptp.perm.a;
+          next.ptg_pte[PTE_BIT_D] = cache_step_ptp.perm.d;
+        end else if (cache_step_g.hit) begin
+          next.g_level = cache_step_g.level;
+        end
       end
       STEP_S1_PTE: begin
         if (sst_pte_leaf(pte)) begin
@@ -445,9 +547,10 @@ module sst_walk_step
         next.mem_op    = MEM_WRITE_EXCL;
         next.mem_wdata = pte | ad_mask;
       end
-      ACT_FINISH:             next.step = STEP_FINISH;
-      ACT_RESTART:            next.step = STEP_START;
-      ACT_RESULT, ACT_REWALK: ;
+      ACT_FINISH:                       next.step = STEP_FINISH;
+      ACT_RESTART:                      next.step = STEP_START;
+      ACT_PROBE:                        next.step = STEP_G_START;
+      ACT_RESULT, ACT_REWALK, ACT_DROP: ;
     endcase
   end
 
@@ -474,15 +577,16 @@ module sst_walk_step
     step_ctx_wb_state  = CTX_FREE;
     unique case (action)
       ACT_READ, ACT_EXCL_READ, ACT_EXCL_WRITE: step_ctx_wb_state = CTX_ISSUE;
-      ACT_FINISH, ACT_RESTART:                 step_ctx_wb_state = CTX_READY;
-      ACT_RESULT, ACT_REWALK:                  step_ctx_wb_state = CTX_FREE;
+      ACT_FINISH, ACT_RESTART, ACT_PROBE:      step_ctx_wb_state = CTX_READY;
+      ACT_RESULT, ACT_REWALK, ACT_DROP:        step_ctx_wb_state = CTX_FREE;
     endcase
 
-    step_rsp_valid                 = valid_q && (action == ACT_RESULT || action == ACT_REWALK);
+    step_rsp_valid                 = valid_q && (action inside {ACT_RESULT, ACT_REWALK, ACT_DROP});
     step_rsp                       = '0;
     step_rsp.slice                 = cur_q.req.slice;
     step_rsp.mshr                  = cur_q.req.mshr;
     step_rsp.rewalk                = (action == ACT_REWALK);
+    step_rsp.dropped               = (action == ACT_DROP);
     step_rsp.result.fault          = fault;
     step_rsp.result.fault_gpa      = fault_gpa;
     step_rsp.result.fault_implicit = fault_implicit;
@@ -492,6 +596,81 @@ module sst_walk_step
       step_rsp.result.leaf.s1_perm  = final_s1_perm;
       step_rsp.result.leaf.s1_level = sst_level_e'(next.s1_pte_level);
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk-cache insert
+  // ---------------------------------------------------------------------------
+  // Only clean PTEs are inserted. A table page leaf also needs A, and D when
+  // it is writable, so that a hit never owes an A/D update to its PTE.
+  logic s1_table_ok;
+  logic g_pte_ok;
+
+  assign s1_table_ok = !land_q.rd_error && !sst_pte_bad(
+      pte
+  ) && !sst_pte_leaf(
+      pte
+  ) && !sst_pte_bad_table(
+      pte, cur_q.s1_level
+  );
+  assign g_pte_ok = !land_q.rd_error && !g_pte_fault;
+
+  always_comb begin
+    step_cache_insert_valid     = 1'b0;
+    step_cache_insert           = '0;
+    step_cache_insert.ctx       = ctx;
+    step_cache_insert.ppn       = pte_ppn;
+    step_cache_insert.perm      = sst_pte_perm(pte);
+    step_cache_insert.is_global = cur_q.s1_global || pte[PTE_BIT_G];
+
+    if (cur_q.step == STEP_S1_PTE) begin
+      step_cache_insert_valid = s1_table_ok;
+      step_cache_insert.cache = CACHE_VS;
+      step_cache_insert.page  = VPN_W'(vpn);
+      step_cache_insert.level = cur_q.s1_level - 2'd1;
+    end else if (cur_q.step == STEP_G_PTE && !sst_pte_leaf(pte)) begin
+      step_cache_insert_valid = g_pte_ok;
+      step_cache_insert.cache = CACHE_G;
+      step_cache_insert.page  = VPN_W'(gpa_page);
+      step_cache_insert.level = cur_q.g_level - 2'd1;
+    end else if (cur_q.step == STEP_G_PTE) begin
+      step_cache_insert_valid = g_pte_ok && g_implicit && pte[PTE_BIT_R] && pte[PTE_BIT_A] &&
+          (pte[PTE_BIT_D] || !pte[PTE_BIT_W]);
+      step_cache_insert.cache = CACHE_PTP;
+      step_cache_insert.page = VPN_W'(gpa_page);
+      step_cache_insert.level = cur_q.g_level;
+    end
+
+    step_cache_insert_valid = step_cache_insert_valid && valid_q && !marked;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fault log
+  // ---------------------------------------------------------------------------
+  // the roots and modes are not logged
+  /* verilator lint_off UNUSEDSIGNAL */
+  sst_ctx_t log_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign log_ctx = sst_ctx_normalize(ctx);
+
+  always_comb begin
+    step_log_valid = valid_q && ((action == ACT_RESULT && fault != FAULT_NONE) || action == ACT_REWALK);
+    step_log = '0;
+    unique case (fault)
+      FAULT_PAGE:       step_log.cause = LOG_PAGE;
+      FAULT_GUEST_PAGE: step_log.cause = LOG_GUEST_PAGE;
+      FAULT_ACCESS:     step_log.cause = LOG_ACCESS;
+      FAULT_NONE:       step_log.cause = LOG_AD_RETRY;
+    endcase
+    step_log.implicit  = fault_implicit;
+    step_log.access    = attr.access;
+    step_log.requester = cur_q.req.requester;
+    step_log.virt      = log_ctx.virt;
+    step_log.vmid      = log_ctx.vmid;
+    step_log.asid      = log_ctx.asid;
+    step_log.vpn       = cur_q.req.vpn;
+    step_log.gpa       = (fault == FAULT_GUEST_PAGE) ? fault_gpa : '0;
   end
 
 endmodule

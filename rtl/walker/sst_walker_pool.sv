@@ -11,7 +11,7 @@ module sst_walker_pool
 ) (
     input logic     clk,
     input logic     rst_n,
-    // Only the A/D fields of cfg are used until the walk caches are in.
+    // the L2 and fault-log enables act in the slices and the register block
     /* verilator lint_off UNUSEDSIGNAL */
     input sst_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,20 +33,31 @@ module sst_walker_pool
     input  sst_mem_rd_rsp_t axi_pool_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            axi_pool_wr_valid,
-    input  sst_mem_wr_rsp_t axi_pool_wr
+    input  sst_mem_wr_rsp_t axi_pool_wr,
+
+    // shootdown ring node
+    input  logic                           ring_pool_msg_valid,
+    input  sst_inval_msg_t                 ring_pool_msg,
+    input  logic           [MAX_CORES-1:0] ring_retire,
+    output logic           [MAX_CORES-1:0] pool_ring_done,
+
+    // fault log
+    output logic            pool_regs_log_valid,
+    output sst_log_record_t pool_regs_log
 );
 
   localparam int unsigned WALKER_W = (N_WALKERS > 1) ? $clog2(N_WALKERS) : 1;
 
   sst_ctx_state_e [N_WALKERS-1:0] ctx_state;
-  sst_walk_ctx_t [N_WALKERS-1:0] ctx_walk;
+  logic           [N_WALKERS-1:0] ctx_marked;
+  sst_walk_ctx_t  [N_WALKERS-1:0] ctx_walk;
   sst_walk_land_t [N_WALKERS-1:0] ctx_land;
 
   // ---------------------------------------------------------------------------
   // Port enable
   // ---------------------------------------------------------------------------
   // Low in reset and in the cycle it is released, so no walk is taken then.
-  logic active_q;
+  logic                           active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active_q <= 1'b0;
@@ -102,8 +113,10 @@ module sst_walker_pool
   sst_walk_ctx_t                  sched_walk;
   sst_walk_land_t                 sched_land;
 
+  // A marked context waiting to issue is stepped instead, and drops its walk.
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_ready
-    assign ctx_ready[walker] = (ctx_state[walker] == CTX_READY);
+    assign ctx_ready[walker] = (ctx_state[walker] == CTX_READY)
+        || (ctx_state[walker] == CTX_ISSUE && ctx_marked[walker]);
   end
 
   sst_rr_arbiter #(
@@ -131,38 +144,232 @@ module sst_walker_pool
   end
 
   // ---------------------------------------------------------------------------
+  // Ring node
+  // ---------------------------------------------------------------------------
+  // Every walk the message may cover is marked at the end of the arrival
+  // cycle, the walk being accepted in that cycle included. Done follows one
+  // cycle later, when the marks are in place.
+  logic [N_WALKERS-1:0] ctx_alloc;
+  logic [N_WALKERS-1:0] ctx_mark_now;
+  logic [N_WALKERS-1:0] step_marked;
+  logic [MAX_CORES-1:0] ring_done_q;
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_mark
+    sst_ctx_t mark_ctx;
+    logic     mark_busy;
+    logic     mark_cover;
+
+    assign ctx_alloc[walker] = alloc_fire && alloc_onehot[walker];
+    assign mark_ctx = ctx_alloc[walker] ? alloc_req.ctx : ctx_walk[walker].req.ctx;
+    assign mark_busy = ctx_alloc[walker] || (ctx_state[walker] != CTX_FREE);
+    assign mark_cover = sst_walk_marked_by(ring_pool_msg.fence, mark_ctx);
+    assign ctx_mark_now[walker] = ring_pool_msg_valid && mark_busy && mark_cover;
+  end
+
+  assign step_marked = ctx_marked | ctx_mark_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ring_done_q <= '0;
+    else ring_done_q <= ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0;
+  end
+
+  assign pool_ring_done = ring_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Walk caches
+  // ---------------------------------------------------------------------------
+  logic                         vs_probe;
+  logic                         g_probe;
+  logic                         ptp_probe;
+  logic             [VPN_W-1:0] probe_gpa_page;
+  sst_walk_probe_t              vs_result;
+  sst_walk_probe_t              g_result;
+  sst_walk_probe_t              ptp_result;
+  logic                         insert_valid;
+  sst_walk_insert_t             insert;
+  logic                         insert_fire;
+
+  assign vs_probe       = sched_valid && sched_walk.step == STEP_START;
+  assign g_probe        = sched_valid && sched_walk.step == STEP_G_START;
+  assign ptp_probe      = g_probe && sched_walk.g_goal == GOAL_S1_TABLE;
+  assign probe_gpa_page = VPN_W'(sched_walk.gpa[PA_W-1:OFFSET_W]);
+
+  sst_walk_cache #(
+      .KIND             ("VS"),
+      .REGISTERED_LOOKUP(1'b1)
+  ) u_vs_cache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_enable              (cfg.vs_cache_enable),
+      .pool_cache_lookup_valid (vs_probe),
+      .pool_cache_lookup_ctx   (sched_walk.req.ctx),
+      .pool_cache_lookup_page  (sched_walk.req.vpn),
+      .cache_pool_hit          (vs_result.hit),
+      .cache_pool_level        (vs_result.level),
+      .cache_pool_ppn          (vs_result.ppn),
+      .cache_pool_global       (vs_result.is_global),
+      .cache_pool_perm         (vs_result.perm),
+      .pool_cache_insert_valid (insert_fire && insert.cache == CACHE_VS),
+      .pool_cache_insert_ctx   (insert.ctx),
+      .pool_cache_insert_page  (insert.page),
+      .pool_cache_insert_level (insert.level),
+      .pool_cache_insert_global(insert.is_global),
+      .pool_cache_insert_ppn   (insert.ppn),
+      .pool_cache_insert_perm  (insert.perm),
+      .ring_cache_inval_valid  (ring_pool_msg_valid),
+      .ring_cache_inval        (ring_pool_msg.fence)
+  );
+
+  sst_walk_cache #(
+      .KIND             ("G"),
+      .REGISTERED_LOOKUP(1'b1)
+  ) u_g_cache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_enable              (cfg.g_cache_enable),
+      .pool_cache_lookup_valid (g_probe),
+      .pool_cache_lookup_ctx   (sched_walk.req.ctx),
+      .pool_cache_lookup_page  (probe_gpa_page),
+      .cache_pool_hit          (g_result.hit),
+      .cache_pool_level        (g_result.level),
+      .cache_pool_ppn          (g_result.ppn),
+      .cache_pool_global       (g_result.is_global),
+      .cache_pool_perm         (g_result.perm),
+      .pool_cache_insert_valid (insert_fire && insert.cache == CACHE_G),
+      .pool_cache_insert_ctx   (insert.ctx),
+      .pool_cache_insert_page  (insert.page),
+      .pool_cache_insert_level (insert.level),
+      .pool_cache_insert_global(insert.is_global),
+      .pool_cache_insert_ppn   (insert.ppn),
+      .pool_cache_insert_perm  (insert.perm),
+      .ring_cache_inval_valid  (ring_pool_msg_valid),
+      .ring_cache_inval        (ring_pool_msg.fence)
+  );
+
+  sst_walk_cache #(
+      .KIND             ("PTP"),
+      .REGISTERED_LOOKUP(1'b1)
+  ) u_ptp_cache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_enable              (cfg.ptp_cache_enable),
+      .pool_cache_lookup_valid (ptp_probe),
+      .pool_cache_lookup_ctx   (sched_walk.req.ctx),
+      .pool_cache_lookup_page  (probe_gpa_page),
+      .cache_pool_hit          (ptp_result.hit),
+      .cache_pool_level        (ptp_result.level),
+      .cache_pool_ppn          (ptp_result.ppn),
+      .cache_pool_global       (ptp_result.is_global),
+      .cache_pool_perm         (ptp_result.perm),
+      .pool_cache_insert_valid (insert_fire && insert.cache == CACHE_PTP),
+      .pool_cache_insert_ctx   (insert.ctx),
+      .pool_cache_insert_page  (insert.page),
+      .pool_cache_insert_level (insert.level),
+      .pool_cache_insert_global(insert.is_global),
+      .pool_cache_insert_ppn   (insert.ppn),
+      .pool_cache_insert_perm  (insert.perm),
+      .ring_cache_inval_valid  (ring_pool_msg_valid),
+      .ring_cache_inval        (ring_pool_msg.fence)
+  );
+
+  // ---------------------------------------------------------------------------
   // Step pipeline
   // ---------------------------------------------------------------------------
-  logic                          wb_valid;
-  logic           [WALKER_W-1:0] wb_walker;
-  sst_walk_ctx_t                 wb_walk;
-  sst_ctx_state_e                wb_state;
-  logic                          rsp_valid;
-  sst_walk_rsp_t                 rsp;
+  logic                           wb_valid;
+  logic            [WALKER_W-1:0] wb_walker;
+  sst_walk_ctx_t                  wb_walk;
+  sst_ctx_state_e                 wb_state;
+  logic                           rsp_valid;
+  sst_walk_rsp_t                  rsp;
+  logic                           log_valid;
+  sst_log_record_t                log_record;
 
   sst_walk_step #(
       .N_WALKERS(N_WALKERS)
   ) u_step (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_hw_ad_enable  (cfg.hw_ad_enable),
-      .cfg_ad_retry_limit(cfg.ad_retry_limit),
-      .sched_step_valid  (sched_valid),
-      .sched_step_walker (sched_walker),
-      .sched_step_ctx    (sched_walk),
-      .sched_step_land   (sched_land),
-      .step_ctx_wb_valid (wb_valid),
-      .step_ctx_wb_walker(wb_walker),
-      .step_ctx_wb       (wb_walk),
-      .step_ctx_wb_state (wb_state),
-      .step_rsp_valid    (rsp_valid),
-      .step_rsp          (rsp)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_hw_ad_enable       (cfg.hw_ad_enable),
+      .cfg_ad_retry_limit     (cfg.ad_retry_limit),
+      .cfg_g_probe            (cfg.g_cache_enable),
+      .cfg_ptp_probe          (cfg.ptp_cache_enable),
+      .sched_step_valid       (sched_valid),
+      .sched_step_walker      (sched_walker),
+      .sched_step_ctx         (sched_walk),
+      .sched_step_land        (sched_land),
+      .cache_step_vs          (vs_result),
+      .cache_step_g           (g_result),
+      .cache_step_ptp         (ptp_result),
+      .pool_step_marked       (step_marked),
+      .step_ctx_wb_valid      (wb_valid),
+      .step_ctx_wb_walker     (wb_walker),
+      .step_ctx_wb            (wb_walk),
+      .step_ctx_wb_state      (wb_state),
+      .step_cache_insert_valid(insert_valid),
+      .step_cache_insert      (insert),
+      .step_rsp_valid         (rsp_valid),
+      .step_rsp               (rsp),
+      .step_log_valid         (log_valid),
+      .step_log               (log_record)
   );
+
+  // ---------------------------------------------------------------------------
+  // Insert check
+  // ---------------------------------------------------------------------------
+  // Each context's table read is a request of the node. Its insert is
+  // dropped when a covering message was active at any time since the read.
+  logic       [N_WALKERS-1:0] ctx_grant;
+  logic       [N_WALKERS-1:0] ctx_read_sent;
+  logic       [MAX_CORES-1:0] insert_cover;
+  logic                       insert_cover_arriving;
+  logic                       insert_drop;
+  sst_fence_t [MAX_CORES-1:0] desc_fence;
+  // re-send waits and the active set are for holders that re-send
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [N_WALKERS-1:0] ctx_insert_wait;
+  logic       [MAX_CORES-1:0] desc_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_read_sent
+    assign ctx_read_sent[walker] = ctx_grant[walker] && ctx_walk[walker].mem_op == MEM_READ;
+  end
+
+  for (genvar issuer = 0; issuer < MAX_CORES; issuer++) begin : g_insert_cover
+    assign insert_cover[issuer] = sst_insert_covered(
+        desc_fence[issuer], insert.cache, insert.ctx, insert.is_global
+    );
+  end
+
+  assign insert_cover_arriving = sst_insert_covered(
+      ring_pool_msg.fence, insert.cache, insert.ctx, insert.is_global
+  );
+
+  sst_walk_epoch #(
+      .N_HOLDERS(N_WALKERS)
+  ) u_epoch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .arrive_valid        (ring_pool_msg_valid),
+      .arrive_msg          (ring_pool_msg),
+      .retire              (ring_retire),
+      .holder_send         (ctx_read_sent),
+      .check_valid         (insert_valid),
+      .check_holder        (wb_walker),
+      .check_cover         (insert_cover),
+      .check_cover_arriving(insert_cover_arriving),
+      .check_drop          (insert_drop),
+      .holder_wait         (ctx_insert_wait),
+      .desc_active         (desc_active),
+      .desc_fence          (desc_fence)
+  );
+
+  assign insert_fire = insert_valid && !insert_drop;
 
   // ---------------------------------------------------------------------------
   // Memory issue
   // ---------------------------------------------------------------------------
   logic         [N_WALKERS-1:0] ctx_issue;
+  logic         [N_WALKERS-1:0] issue_request;
   logic         [N_WALKERS-1:0] issue_grant;
   logic                         issue_valid;
   logic                         issue_load;
@@ -174,6 +381,9 @@ module sst_walker_pool
     assign ctx_issue[walker] = (ctx_state[walker] == CTX_ISSUE);
   end
 
+  // A context marked now or earlier issues nothing more.
+  assign issue_request = ctx_issue & ~step_marked;
+
   assign issue_load = issue_valid && (!req_valid_q || axi_pool_req_ready);
 
   sst_rr_arbiter #(
@@ -181,7 +391,7 @@ module sst_walker_pool
   ) u_issue_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (ctx_issue),
+      .request    (issue_request),
       .advance    (issue_load),
       .grant      (issue_grant),
       .grant_valid(issue_valid)
@@ -223,16 +433,13 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // Contexts
   // ---------------------------------------------------------------------------
-  logic [N_WALKERS-1:0] ctx_alloc;
   logic [N_WALKERS-1:0] ctx_wb;
-  logic [N_WALKERS-1:0] ctx_grant;
   logic [N_WALKERS-1:0] ctx_rd;
   logic [N_WALKERS-1:0] ctx_wr;
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_ctx
     localparam logic [WALKER_ID_W-1:0] ID = WALKER_ID_W'(unsigned'(walker));
 
-    assign ctx_alloc[walker] = alloc_fire && alloc_onehot[walker];
     assign ctx_wb[walker]    = wb_valid && (wb_walker == ID[WALKER_W-1:0]);
     assign ctx_grant[walker] = issue_load && issue_grant[walker];
     assign ctx_rd[walker]    = axi_pool_rd_valid && (axi_pool_rd.walker == ID);
@@ -243,6 +450,7 @@ module sst_walker_pool
         .rst_n             (rst_n),
         .pool_ctx_alloc    (ctx_alloc[walker]),
         .pool_ctx_alloc_req(alloc_req),
+        .pool_ctx_mark     (ctx_mark_now[walker]),
         .sched_ctx_select  (sched_select[walker]),
         .step_ctx_wb_valid (ctx_wb[walker]),
         .step_ctx_wb       (wb_walk),
@@ -254,6 +462,7 @@ module sst_walker_pool
         .axi_ctx_wr_valid  (ctx_wr[walker]),
         .axi_ctx_wr_status (axi_pool_wr.status),
         .ctx_state         (ctx_state[walker]),
+        .ctx_marked        (ctx_marked[walker]),
         .ctx_walk          (ctx_walk[walker]),
         .ctx_land          (ctx_land[walker])
     );
@@ -276,5 +485,23 @@ module sst_walker_pool
 
   assign pool_slice_rsp_valid = rsp_valid_q;
   assign pool_slice_rsp       = rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Fault log
+  // ---------------------------------------------------------------------------
+  logic            log_valid_q;
+  sst_log_record_t log_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_valid_q <= 1'b0;
+    else log_valid_q <= log_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_valid) log_q <= log_record;
+  end
+
+  assign pool_regs_log_valid = log_valid_q;
+  assign pool_regs_log       = log_q;
 
 endmodule

@@ -37,7 +37,17 @@ module sst_walker_pool_checker
     input logic            [N_WALKERS-1:0] issue_grant,
     input logic                            wb_valid,
     input logic            [ WALKER_W-1:0] wb_walker,
-    input logic                            active_q
+    input logic                            active_q,
+    input logic                            ring_pool_msg_valid,
+    // the destination set is the ring's concern
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_inval_msg_t                  ring_pool_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [MAX_CORES-1:0] pool_ring_done,
+    input logic            [N_WALKERS-1:0] ctx_marked,
+    input logic            [N_WALKERS-1:0] issue_request,
+    input sst_walk_ctx_t   [N_WALKERS-1:0] ctx_walk,
+    input logic                            pool_regs_log_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -132,6 +142,16 @@ module sst_walker_pool_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     pool_slice_rsp_valid |-> (32'(pool_slice_rsp.slice) < N_SLICES));
 
+  a_dropped_bare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pool_slice_rsp_valid && pool_slice_rsp.dropped)
+      |-> (!pool_slice_rsp.rewalk && pool_slice_rsp.result.fault == FAULT_NONE));
+
+  a_log_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_regs_log_valid |-> (pool_slice_rsp_valid && !pool_slice_rsp.dropped
+      && (pool_slice_rsp.rewalk || pool_slice_rsp.result.fault != FAULT_NONE)));
+
   a_rewalk_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pool_slice_rsp_valid && pool_slice_rsp.rewalk) |-> (pool_slice_rsp.result.fault == FAULT_NONE));
@@ -151,6 +171,45 @@ module sst_walker_pool_checker
 
   a_issue_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
+
+  // ---------------------------------------------------------------------------
+  // Ring node
+  // ---------------------------------------------------------------------------
+  // Done for a message comes the cycle after it, with every walk it may
+  // cover marked.
+  logic                       msg_valid_q;
+  logic       [CORE_ID_W-1:0] msg_issuer_q;
+  sst_fence_t                 msg_fence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msg_valid_q <= 1'b0;
+    else msg_valid_q <= ring_pool_msg_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_pool_msg_valid) begin
+      msg_issuer_q <= ring_pool_msg.issuer;
+      msg_fence_q  <= ring_pool_msg.fence;
+    end
+  end
+
+  a_done_after_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|pool_ring_done) |-> (msg_valid_q && pool_ring_done == (MAX_CORES'(1'b1) << msg_issuer_q)));
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_marks
+    logic covered;
+
+    assign covered = msg_valid_q && (ctx_state[walker] != CTX_FREE) && sst_walk_marked_by(
+        msg_fence_q, ctx_walk[walker].req.ctx
+    );
+
+    a_done_marks_in_place :
+    assert property (@(posedge clk) disable iff (!rst_n) covered |-> ctx_marked[walker]);
+
+    a_marked_no_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ctx_marked[walker] && issue_request[walker]));
+  end
 
   // ---------------------------------------------------------------------------
   // Memory port
@@ -228,5 +287,12 @@ bind sst_walker_pool sst_walker_pool_checker #(
     .issue_grant          (issue_grant),
     .wb_valid             (wb_valid),
     .wb_walker            (wb_walker),
-    .active_q             (active_q)
+    .active_q             (active_q),
+    .ring_pool_msg_valid  (ring_pool_msg_valid),
+    .ring_pool_msg        (ring_pool_msg),
+    .pool_ring_done       (pool_ring_done),
+    .ctx_marked           (ctx_marked),
+    .issue_request        (issue_request),
+    .ctx_walk             (ctx_walk),
+    .pool_regs_log_valid  (pool_regs_log_valid)
 );

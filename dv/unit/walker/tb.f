@@ -1,6 +1,8 @@
 rtl/pkg/sst_pkg.sv
 rtl/common/sst_rr_arbiter.sv
+rtl/ring/sst_walk_epoch.sv
 rtl/walker/sst_walk_pkg.sv
+rtl/walker/sst_walk_cache.sv
 rtl/walker/sst_walk_context.sv
 rtl/walker/sst_walk_step.sv
 rtl/walker/sst_walker_pool.sv

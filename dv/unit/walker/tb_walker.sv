@@ -30,6 +30,12 @@ module tb_walker
   sst_mem_rd_rsp_t              axi_pool_rd;
   logic                         axi_pool_wr_valid;
   sst_mem_wr_rsp_t              axi_pool_wr;
+  logic                         ring_pool_msg_valid;
+  sst_inval_msg_t               ring_pool_msg;
+  logic         [MAX_CORES-1:0] ring_retire;
+  logic         [MAX_CORES-1:0] pool_ring_done;
+  logic                         pool_regs_log_valid;
+  sst_log_record_t              pool_regs_log;
 
   sst_walker_pool #(
     .N_SLICES  (N_SLICES),
@@ -49,7 +55,13 @@ module tb_walker
     .axi_pool_rd_valid     (axi_pool_rd_valid),
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
-    .axi_pool_wr           (axi_pool_wr)
+    .axi_pool_wr           (axi_pool_wr),
+    .ring_pool_msg_valid   (ring_pool_msg_valid),
+    .ring_pool_msg         (ring_pool_msg),
+    .ring_retire           (ring_retire),
+    .pool_ring_done        (pool_ring_done),
+    .pool_regs_log_valid   (pool_regs_log_valid),
+    .pool_regs_log         (pool_regs_log)
   );
 
   initial begin
@@ -77,12 +89,18 @@ module tb_walker
   pte_t            mutate_on_excl[addr_t];
 
   class walk_item;
-    sst_walk_req_t req;
-    model_out_t    pre;
-    pte_t          overlay[addr_t];
-    ad_update_t    updates[$];
-    model_out_t    got;
-    bit            done;
+    sst_walk_req_t   req;
+    model_out_t      pre;
+    pte_t            overlay[addr_t];
+    ad_update_t      updates[$];
+    model_out_t      got;
+    bit              done;
+    bit              dropped;
+    bit              covered;
+    bit              drop_armed;
+    longint unsigned drop_after;
+    bit              message_on_send;
+    longint unsigned accepted;
   endclass
 
   walk_item send_queue[N_SLICES][$];
@@ -206,6 +224,100 @@ module tb_walker
   end
 
   // ---------------------------------------------------------------------------
+  // Ring node and fault-log monitors
+  // ---------------------------------------------------------------------------
+  sst_inval_msg_t  message_next;
+  bit              message_request;
+  logic [MAX_CORES-1:0] retire_request;
+  longint unsigned message_seen;
+  bit              message_seen_valid;
+  bit              done_due;
+  logic [MAX_CORES-1:0] done_expect;
+  int              done_count;
+  int              drop_count;
+  int              log_count[4];
+  int              log_implicit;
+  bit              excl_watch;
+  longint unsigned excl_watch_from;
+  bit              presenting;
+  longint unsigned present_cycle;
+  int              excl_after_mark;
+  int              excl_before_mark;
+
+  initial begin
+    message_request = 0;
+    retire_request  = '0;
+    excl_watch      = 0;
+  end
+
+  // Done must pulse exactly in the cycle after each message, for its issuer.
+  // An exclusive first presented after the watched message is counted.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_due   = 0;
+      presenting = 0;
+    end else begin
+      if (done_due && pool_ring_done != done_expect) begin
+        $fatal(1, "done %0h after the message, expected %0h", pool_ring_done, done_expect);
+      end
+      if (!done_due && pool_ring_done != '0) $fatal(1, "done %0h without a message", pool_ring_done);
+      if (done_due) done_count++;
+      done_due = ring_pool_msg_valid;
+      done_expect = MAX_CORES'(1) << ring_pool_msg.issuer;
+      if (ring_pool_msg_valid) begin
+        message_seen       = cycle;
+        message_seen_valid = 1;
+      end
+
+      if (pool_axi_req_valid && !presenting) begin
+        presenting    = 1;
+        present_cycle = cycle;
+      end
+      if (pool_axi_req_valid && axi_pool_req_ready) begin
+        if (excl_watch && pool_axi_req.op != MEM_READ && present_cycle > excl_watch_from) begin
+          excl_after_mark++;
+          $display("  exclusive %s at %0h presented in cycle %0d, message in cycle %0d", pool_axi_req.op.name(),
+                   pool_axi_req.addr, present_cycle, excl_watch_from);
+        end
+        if (excl_watch && pool_axi_req.op != MEM_READ && present_cycle <= excl_watch_from) excl_before_mark++;
+        presenting = 0;
+      end
+    end
+  end
+
+  function automatic void check_log(walk_item item);
+    bit              want;
+    sst_log_record_t expect_log;
+    sst_ctx_t        ctx;
+    want = item.got.rewalk || item.got.fault != FAULT_NONE;
+    if (pool_regs_log_valid != want) begin
+      $fatal(1, "fault log %0b for vpn %0h, expected %0b: %s", pool_regs_log_valid, item.req.vpn, want,
+             out_text(item.got));
+    end
+    if (!want) return;
+    ctx                  = item.req.ctx;
+    expect_log           = '0;
+    expect_log.cause     = item.got.rewalk ? LOG_AD_RETRY
+                         : (item.got.fault == FAULT_PAGE) ? LOG_PAGE
+                         : (item.got.fault == FAULT_GUEST_PAGE) ? LOG_GUEST_PAGE : LOG_ACCESS;
+    expect_log.implicit  = item.got.fault_implicit;
+    expect_log.access    = item.req.attr.access;
+    expect_log.requester = item.req.requester;
+    expect_log.virt      = ctx.virt;
+    expect_log.vmid      = ctx.virt ? ctx.vmid : '0;
+    expect_log.asid      = (ctx.s1_mode == MODE_BARE) ? '0 : ctx.asid;
+    expect_log.vpn       = item.req.vpn;
+    expect_log.gpa       = (item.got.fault == FAULT_GUEST_PAGE) ? PA_W'(item.got.fault_gpa) : '0;
+    if (pool_regs_log != expect_log) begin
+      $display("got:    %p", pool_regs_log);
+      $display("expect: %p", expect_log);
+      $fatal(1, "fault-log record mismatch");
+    end
+    log_count[expect_log.cause]++;
+    if (expect_log.cause == LOG_GUEST_PAGE && expect_log.implicit) log_implicit++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Slice driver and scoreboard
   // ---------------------------------------------------------------------------
   function automatic string leaf_text(sst_leaf_t leaf);
@@ -286,20 +398,56 @@ module tb_walker
     if (!rst_n) begin
       slice_pool_walk_valid <= '0;
       slice_pool_walk       <= '0;
+      ring_pool_msg_valid   <= 1'b0;
+      ring_pool_msg         <= '0;
+      ring_retire           <= '0;
       foreach (outstanding[slice, mshr]) outstanding[slice][mshr] = null;
       foreach (send_queue[slice]) send_queue[slice].delete();
       outstanding_count = 0;
     end else begin
+      // ring node inputs, one cycle each
+      ring_pool_msg_valid <= 1'b0;
+      ring_retire         <= '0;
+      if (message_request) begin
+        ring_pool_msg_valid <= 1'b1;
+        ring_pool_msg       <= message_next;
+        message_request = 0;
+      end
+      if (retire_request != '0) begin
+        ring_retire <= retire_request;
+        retire_request = '0;
+      end
+
       // results
-      if (pool_slice_rsp_valid) begin
+      if (pool_regs_log_valid && !pool_slice_rsp_valid) $fatal(1, "fault-log record without a walk result");
+      if (pool_slice_rsp_valid && pool_slice_rsp.dropped) begin
+        walk_item item;
+        item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
+        if (item == null) $fatal(1, "dropped result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
+                                 pool_slice_rsp.mshr);
+        if (!item.drop_armed || cycle <= item.drop_after) begin
+          $fatal(1, "walk of vpn %0h dropped with no covering message", item.req.vpn);
+        end
+        if (pool_slice_rsp.rewalk || pool_slice_rsp.result != '0) $fatal(1, "dropped result carries data");
+        if (pool_regs_log_valid) $fatal(1, "dropped walk logged");
+        outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr] = null;
+        outstanding_count--;
+        item.dropped = 1;
+        item.done    = 1;
+        drop_count++;
+      end else if (pool_slice_rsp_valid) begin
         walk_item item;
         item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
         if (item == null) $fatal(1, "result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
                                  pool_slice_rsp.mshr);
+        if (item.drop_armed && cycle > item.drop_after) begin
+          $fatal(1, "walk of vpn %0h not dropped: %s", item.req.vpn, out_text(from_rsp(pool_slice_rsp)));
+        end
         outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr] = null;
         outstanding_count--;
         item.got = from_rsp(pool_slice_rsp);
         check_result(item, item.got);
+        check_log(item);
         fault_count[item.got.fault]++;
         if (item.got.fault == FAULT_NONE && item.req.ctx.virt && item.req.ctx.s1_mode != MODE_BARE
             && item.req.ctx.g_mode != MODE_BARE) nested_ok++;
@@ -323,6 +471,7 @@ module tb_walker
           foreach (model.updates[index]) all_updates.push_back(model.updates[index]);
           outstanding[slice][slice_pool_walk[slice].mshr] = item;
           outstanding_count++;
+          item.accepted = cycle;
           slice_pool_walk_valid[slice] <= 1'b0;
         end else if (!slice_pool_walk_valid[slice] && send_queue[slice].size() > 0) begin
           int mshr;
@@ -338,6 +487,23 @@ module tb_walker
             send_queue[slice][0].req     = req;
             slice_pool_walk_valid[slice] <= 1'b1;
             slice_pool_walk[slice]       <= req;
+            if (send_queue[slice][0].message_on_send) begin
+              ring_pool_msg_valid <= 1'b1;
+              ring_pool_msg       <= message_next;
+            end
+          end
+        end
+      end
+
+      // A result stepped in or after the arrival cycle of a covering message
+      // reaches this block after the arrival edge and must come back dropped.
+      if (ring_pool_msg_valid) begin
+        foreach (outstanding[slice, mshr]) begin
+          walk_item item;
+          item = outstanding[slice][mshr];
+          if (item != null && item.covered && !item.drop_armed) begin
+            item.drop_armed = 1;
+            item.drop_after = cycle;
           end
         end
       end
@@ -377,6 +543,7 @@ module tb_walker
     item.req.attr.s1_sum  = sum;
     item.req.attr.s1_mxr  = mxr;
     item.req.attr.g_mxr   = g_mxr;
+    item.req.requester    = L1_ID_W'($urandom);
     send_queue[(slice < 0) ? $urandom_range(N_SLICES - 1) : slice].push_back(item);
     return item;
   endfunction
@@ -384,8 +551,9 @@ module tb_walker
   // one walk alone, checked exactly against the model, memory included
   task automatic run_one(string name, sst_ctx_t ctx, addr_t vpn, sst_access_e access, sst_fault_e want,
                          output walk_item item, input sst_priv_e priv = PRIV_S, input bit sum = 0,
-                         input bit g_mxr = 0);
+                         input bit g_mxr = 0, input bit keep_caches = 0);
     pte_t prior[addr_t];
+    if (!keep_caches) flush_caches();
     prior = mem.words;
     exact_mode = 1;
     item = queue_walk(ctx, vpn, access, priv, sum, 0, g_mxr);
@@ -402,6 +570,59 @@ module tb_walker
       end
     end
     $display("  %-44s %s", name, out_text(item.got));
+  endtask
+
+  // Directed tests edit page tables without fences, so each walk starts
+  // with the caches cleared by their enables.
+  task automatic flush_caches();
+    sst_cfg_t saved;
+    saved                = cfg;
+    cfg.vs_cache_enable  = 0;
+    cfg.g_cache_enable   = 0;
+    cfg.ptp_cache_enable = 0;
+    repeat (2) @(posedge clk);
+    cfg = saved;
+  endtask
+
+  function automatic void caches_enable(bit on);
+    cfg.vs_cache_enable  = on;
+    cfg.g_cache_enable   = on;
+    cfg.ptp_cache_enable = on;
+  endfunction
+
+  function automatic bit caches_on();
+    return cfg.vs_cache_enable && cfg.g_cache_enable && cfg.ptp_cache_enable;
+  endfunction
+
+  function automatic sst_fence_t fence_of(sst_fence_kind_e kind, bit virt, int vmid, int asid, addr_t addr = 0,
+                                          bit all_vmids = 0);
+    sst_fence_t fence;
+    fence           = '0;
+    fence.kind      = kind;
+    fence.virt      = virt;
+    fence.vmid      = VMID_W'(vmid);
+    fence.asid      = ASID_W'(asid);
+    fence.addr      = VA_W'(addr);
+    fence.all_vmids = all_vmids;
+    return fence;
+  endfunction
+
+  // message from one issuer; the retire follows a few cycles later
+  task automatic send_message(sst_fence_t fence, int issuer);
+    @(negedge clk);
+    message_next        = '0;
+    message_next.issuer = CORE_ID_W'(issuer);
+    message_next.dest   = '1;
+    message_next.fence  = fence;
+    message_request     = 1;
+    @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic retire(int issuer);
+    @(negedge clk);
+    retire_request = MAX_CORES'(1) << issuer;
+    @(negedge clk);
   endtask
 
   addr_t mutated_keys[$];
@@ -735,16 +956,22 @@ module tb_walker
       addr_t    vs_fine;
       sst_ctx_t fine;
       int       reads;
+      int       want;
+      addr_t    gpas[$];
       g_fine = builder.host_pages(4, 4);
       use_g(g_fine, MODE_SV48);
       void'(builder.map(0, 1, g_fine >> 12, MODE_SV48, 'h1_2345_6789, 0, make_pte('h30_0757, LEAF_RWX | U)));
       vs_fine = alloc_fine_guest_page(g_fine, LEAF_RWX | U, MODE_SV48);
       void'(map_fine_chain(g_fine, vs_fine, 'h5_0000_0020, make_pte('h1_2345_6789, LEAF_RWX), MODE_SV48, MODE_SV48));
       fine  = guest_ctx(MODE_SV48, vs_fine, MODE_SV48, g_fine);
+      chain_gpas(vs_fine, 'h5_0000_0020, MODE_SV48, gpas);
+      gpas.push_back(64'h1_2345_6789 << 12);
+      want  = nested_reads(gpas, 4, 4, caches_on());
+      if (!caches_on() && want != 24) $fatal(1, "longest walk model gives %0d reads", want);
       reads = op_count[MEM_READ];
       run_one("sv48/sv48x4 all 4k pages", fine, 'h5_0000_0020, ACCESS_LOAD, FAULT_NONE, item);
       reads = op_count[MEM_READ] - reads;
-      if (reads != 24) $fatal(1, "longest walk made %0d reads", reads);
+      if (reads != want) $fatal(1, "longest walk made %0d reads, expected %0d", reads, want);
       $display("  longest walk made %0d reads", reads);
     end
   endtask
@@ -1152,6 +1379,345 @@ module tb_walker
   endtask
 
   // ---------------------------------------------------------------------------
+  // Read counts of a nested walk
+  // ---------------------------------------------------------------------------
+  // GPAs of the VS table pages of one walk, root first
+  function automatic void chain_gpas(addr_t vs_root, addr_t vpn, sst_mode_e vs_mode, ref addr_t gpas[$]);
+    addr_t table_gpa;
+    table_gpa = vs_root;
+    for (int level = levels_of(vs_mode) - 1; level >= 0; level--) begin
+      gpas.push_back(table_gpa);
+      if (level > 0) table_gpa = pte_ppn(builder.table_read(1, table_gpa + ((vpn >> (9 * level)) & 'h1ff) * 8)) << 12;
+    end
+  endfunction
+
+  // Reads of a nested walk from cold caches, given the GPAs it translates in
+  // order. With the G-stage cache a translation starts below the deepest
+  // table shared with an earlier one of the same walk.
+  function automatic int nested_reads(addr_t gpas[$], int vs_levels, int g_levels, bit caches);
+    int reads;
+    if (!caches) return vs_levels * (g_levels + 1) + g_levels;
+    reads = vs_levels;
+    foreach (gpas[index]) begin
+      int best;
+      best = 0;
+      for (int earlier = 0; earlier < index; earlier++) begin
+        int shared;
+        addr_t page_a;
+        addr_t page_b;
+        page_a = gpas[index] >> 12;
+        page_b = gpas[earlier] >> 12;
+        shared = 0;
+        for (int level = g_levels - 1; level > 0; level--) begin
+          if ((page_a >> (9 * level)) != (page_b >> (9 * level))) break;
+          shared++;
+        end
+        if (shared > best) best = shared;
+      end
+      reads += g_levels - best;
+    end
+    return reads;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk caches: warm walks
+  // ---------------------------------------------------------------------------
+  // Sv39 over Sv39x4 with every table on its own 4 KiB G page: 3 VS levels of
+  // one G walk and one read each, then the final G walk.
+  localparam int NESTED_WARM_READS = 2;
+
+  task automatic test_warm_walks();
+    addr_t    g_fine;
+    addr_t    vs_fine;
+    addr_t    leaf_table;
+    addr_t    slot;
+    sst_ctx_t ctx;
+    walk_item item;
+    walk_item cold;
+    int       reads;
+    int       want;
+    int       cold_reads;
+    addr_t    gpas[$];
+
+    $display("walk caches %s", caches_on() ? "on" : "off");
+    latency_max   = 3;
+    ready_percent = 100;
+    g_fine = builder.host_pages(4, 4);
+    use_g(g_fine, MODE_SV39);
+    void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0400, 0, make_pte('h31_0400, LEAF_RWX | U)));
+    void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0401, 0, make_pte('h31_0401, LEAF_RWX | U)));
+    vs_fine = alloc_fine_guest_page(g_fine, LEAF_RWX | U);
+    void'(map_fine_chain(g_fine, vs_fine, 'h00030, make_pte('hc_0400, LEAF_RWX)));
+    void'(map_fine_chain(g_fine, vs_fine, 'h00031, make_pte('hc_0401, LEAF_RWX)));
+    ctx = guest_ctx(MODE_SV39, vs_fine, MODE_SV39, g_fine);
+
+    // cold, repeated, neighbour page
+    chain_gpas(vs_fine, 'h00030, MODE_SV39, gpas);
+    gpas.push_back(64'hc_0400 << 12);
+    cold_reads = nested_reads(gpas, 3, 3, caches_on());
+    reads = op_count[MEM_READ];
+    run_one("nested, cold", ctx, 'h00030, ACCESS_LOAD, FAULT_NONE, item);
+    reads = op_count[MEM_READ] - reads;
+    if (reads != cold_reads) $fatal(1, "cold nested walk made %0d reads, expected %0d", reads, cold_reads);
+    want  = caches_on() ? NESTED_WARM_READS : cold_reads;
+    reads = op_count[MEM_READ];
+    run_one("nested, repeated", ctx, 'h00030, ACCESS_LOAD, FAULT_NONE, item, PRIV_S, 0, 0, 1);
+    reads = op_count[MEM_READ] - reads;
+    if (reads != want) $fatal(1, "repeated nested walk made %0d reads, expected %0d", reads, want);
+    reads = op_count[MEM_READ];
+    run_one("nested, neighbour page", ctx, 'h00031, ACCESS_STORE, FAULT_NONE, item, PRIV_S, 0, 0, 1);
+    reads = op_count[MEM_READ] - reads;
+    if (reads != want) $fatal(1, "neighbour nested walk made %0d reads, expected %0d", reads, want);
+    $display("  nested walk reads: cold %0d, warm %0d", cold_reads, want);
+
+    // Implicit-write guest-page fault: the leaf table's G leaf has no W, and
+    // the VS leaf needs A. The warm walk takes the table from the cache.
+    leaf_table = map_fine_chain(g_fine, vs_fine, 'h00032, make_pte('hc_0400, V | R | W | X));
+    void'(map_fine_chain(g_fine, vs_fine, 'h00033, make_pte('hc_0401, LEAF_RWX)));
+    slot = g_leaf_addr(g_fine, MODE_SV39, leaf_table);
+    mem.write(slot, mem.read(slot) & ~(W | D));
+    run_one("implicit write fault, cold", ctx, 'h00032, ACCESS_LOAD, FAULT_GUEST_PAGE, cold);
+    run_one("warm the table page", ctx, 'h00033, ACCESS_LOAD, FAULT_NONE, item);
+    reads = op_count[MEM_READ];
+    run_one("implicit write fault, warm", ctx, 'h00032, ACCESS_LOAD, FAULT_GUEST_PAGE, item, PRIV_S, 0, 0, 1);
+    reads = op_count[MEM_READ] - reads;
+    if (item.got != cold.got || !item.got.fault_implicit || item.got.fault_gpa != leaf_table + 'h32 * 8) begin
+      $fatal(1, "warm fault %s differs from cold %s", out_text(item.got), out_text(cold.got));
+    end
+    if (reads != want) $fatal(1, "warm faulting walk made %0d reads, expected %0d", reads, want);
+
+    // implicit-read guest-page fault on a table page next to a warm one
+    leaf_table = map_fine_chain(g_fine, vs_fine, 'h00234, make_pte('hc_0400, LEAF_RWX));
+    slot = g_leaf_addr(g_fine, MODE_SV39, leaf_table);
+    mem.write(slot, mem.read(slot) & ~R);
+    run_one("implicit read fault, cold", ctx, 'h00234, ACCESS_LOAD, FAULT_GUEST_PAGE, cold);
+    run_one("warm the upper tables", ctx, 'h00030, ACCESS_LOAD, FAULT_NONE, item);
+    run_one("implicit read fault, warm", ctx, 'h00234, ACCESS_LOAD, FAULT_GUEST_PAGE, item, PRIV_S, 0, 0, 1);
+    if (item.got != cold.got || item.got.fault_gpa != leaf_table + 'h34 * 8) begin
+      $fatal(1, "warm read fault %s differs from cold %s", out_text(item.got), out_text(cold.got));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ring node: marking and dropped results
+  // ---------------------------------------------------------------------------
+  task automatic wait_accepted(walk_item item);
+    int waited;
+    waited = 0;
+    while (item.accepted == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT) $fatal(1, "walk not accepted");
+    end
+  endtask
+
+  // One walk, and a covering message after delay cycles. The walk must come
+  // back dropped unless it finished first, and no exclusive may be presented
+  // after the message.
+  task automatic marked_walk(sst_ctx_t ctx, addr_t vpn, sst_access_e access, sst_fence_t fence, int delay,
+                             output walk_item item);
+    exact_mode = 0;
+    item = queue_walk(ctx, vpn, access, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    wait_accepted(item);
+    repeat (delay) @(negedge clk);
+    excl_watch      = 1;
+    excl_watch_from = ~longint'(0);
+    send_message(fence, 3);
+    excl_watch_from = item.drop_after;
+    wait_idle();
+    retire(3);
+    excl_watch = 0;
+    if (excl_after_mark != 0) $fatal(1, "exclusive presented after the mark, delay %0d", delay);
+  endtask
+
+  task automatic test_marking();
+    addr_t    root;
+    addr_t    slot;
+    addr_t    g_fine;
+    addr_t    vs_fine;
+    addr_t    leaf_table;
+    sst_ctx_t ctx;
+    sst_ctx_t nested;
+    walk_item item;
+    int       dropped;
+    int       finished;
+    int       fails_before;
+
+    $display("ring node, caches %s", caches_on() ? "on" : "off");
+    latency_max   = 4;
+    ready_percent = 100;
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00900, 0, make_pte('h9_0900, V | R | W));
+
+    // message at every point of a walk that sets A and D
+    dropped  = 0;
+    finished = 0;
+    excl_before_mark = 0;
+    for (int delay = 0; delay < 80; delay++) begin
+      mem.write(slot, make_pte('h9_0900, V | R | W));
+      flush_caches();
+      marked_walk(ctx, 'h00900, ACCESS_STORE, fence_of(FENCE_VS_ASID, 0, 0, 1), delay, item);
+      if (item.dropped) dropped++;
+      else finished++;
+    end
+    if (dropped == 0) $fatal(1, "no walk was marked");
+    if (finished == 0 || excl_before_mark == 0) $fatal(1, "the sweep missed the end of the walk");
+    $display("  host store walk, message after 0 to 79 cycles: %0d dropped, %0d finished first, %0d exclusives",
+             dropped, finished, excl_before_mark);
+
+    // walk accepted in the arrival cycle
+    flush_caches();
+    mem.write(slot, make_pte('h9_0900, V | R | W));
+    message_next        = '0;
+    message_next.issuer = 4'd2;
+    message_next.fence  = fence_of(FENCE_VS_VA, 0, 0, 0, 64'h0090_0000);
+    item = queue_walk(ctx, 'h00900, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered         = 1;
+    item.message_on_send = 1;
+    wait_idle();
+    retire(2);
+    if (!item.dropped || !item.drop_armed || item.accepted != item.drop_after) begin
+      $fatal(1, "walk accepted in the arrival cycle: dropped %0b, accepted %0d, message %0d", item.dropped,
+             item.accepted, item.drop_after);
+    end
+    $display("  walk accepted in the arrival cycle dropped");
+
+    // nested walk, G-stage messages
+    g_fine = builder.host_pages(4, 4);
+    use_g(g_fine, MODE_SV39);
+    void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0500, 0, make_pte('h32_0500, V | R | W | U)));
+    vs_fine    = alloc_fine_guest_page(g_fine, LEAF_RWX | U);
+    leaf_table = map_fine_chain(g_fine, vs_fine, 'h00040, make_pte('hc_0500, V | R | W));
+    nested     = guest_ctx(MODE_SV39, vs_fine, MODE_SV39, g_fine);
+    dropped    = 0;
+    for (int delay = 0; delay < 120; delay += 7) begin
+      flush_caches();
+      marked_walk(nested, 'h00040, ACCESS_STORE, fence_of(FENCE_G_GPA, 1, 5, 0, leaf_table), delay, item);
+      if (item.dropped) dropped++;
+    end
+    if (dropped == 0) $fatal(1, "no nested walk was marked");
+    $display("  nested store walk, GPA message: %0d dropped", dropped);
+
+    // other VMID and other ASID: not marked
+    flush_caches();
+    exact_mode = 0;
+    item = queue_walk(nested, 'h00040, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    wait_accepted(item);
+    send_message(fence_of(FENCE_G_VMID, 1, 6, 0), 5);
+    send_message(fence_of(FENCE_VS_ASID, 1, 5, 7), 6);
+    send_message(fence_of(FENCE_VS_ALL, 0, 0, 0), 7);
+    wait_idle();
+    retire(5);
+    retire(6);
+    retire(7);
+    if (item.dropped || item.got.fault != FAULT_NONE) $fatal(1, "walk marked by a message of another scope");
+    $display("  messages of another VMID, ASID or the host leave the walk alone");
+
+    // marked while the exclusive keeps failing: dropped, not rewalk
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00901, 0, make_pte('h9_0901, V | R | W));
+    mem.competing[slot >> 3] = 1000;
+    fails_before = excl_fails;
+    exact_mode = 0;
+    item = queue_walk(ctx, 'h00901, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    while (excl_fails < fails_before + 8) @(negedge clk);
+    excl_watch      = 1;
+    excl_watch_from = ~longint'(0);
+    send_message(fence_of(FENCE_VS_ALL, 0, 0, 0), 8);
+    excl_watch_from = item.drop_after;
+    wait_idle();
+    retire(8);
+    excl_watch = 0;
+    mem.competing.delete();
+    if (!item.dropped) $fatal(1, "marked walk at the retry limit: %s", out_text(item.got));
+    if (excl_after_mark != 0) $fatal(1, "exclusive presented after the mark at the retry limit");
+    $display("  marked walk with failing exclusives dropped after %0d failures", excl_fails - fails_before);
+    $display("  %0d done pulses checked", done_count);
+  endtask
+
+  // A G-stage read in flight when a GPA message passes is not inserted into
+  // the guest page-table page cache.
+  task automatic test_insert_race();
+    addr_t    g_fine;
+    addr_t    vs_fine;
+    addr_t    leaf_table;
+    addr_t    g_slot;
+    sst_ctx_t ctx;
+    walk_item item;
+    int       waited;
+
+    $display("ring_walk_cache_insert_race");
+    latency_max   = 30;
+    ready_percent = 100;
+    g_fine = builder.host_pages(4, 4);
+    use_g(g_fine, MODE_SV39);
+    void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0600, 0, make_pte('h33_0600, LEAF_RWX | U)));
+    vs_fine    = alloc_fine_guest_page(g_fine, LEAF_RWX | U);
+    leaf_table = map_fine_chain(g_fine, vs_fine, 'h00050, make_pte('hc_0600, LEAF_RWX));
+    ctx        = guest_ctx(MODE_SV39, vs_fine, MODE_SV39, g_fine);
+    g_slot     = g_leaf_addr(g_fine, MODE_SV39, leaf_table);
+    flush_caches();
+
+    exact_mode = 0;
+    race_addr  = g_slot;
+    race_seen  = 0;
+    item = queue_walk(ctx, 'h00050, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (!race_seen) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "G leaf read of the leaf table never issued");
+    end
+    send_message(fence_of(FENCE_G_GPA, 1, 5, 0, leaf_table), 9);
+    wait_idle();
+    retire(9);
+    race_addr = 0;
+    if (race_pending) $fatal(1, "G leaf read returned before the message");
+    if (!item.dropped) $fatal(1, "walk with the G read in flight not dropped");
+    for (int entry = 0; entry < 32; entry++) begin
+      if (u_dut.u_ptp_cache.valid_q[entry] && u_dut.u_ptp_cache.entry_q[entry].page == VPN_W'(leaf_table >> 12)) begin
+        $fatal(1, "table page inserted after the GPA message");
+      end
+    end
+    $display("  G read in flight over the GPA message: walk dropped, table page not inserted");
+  endtask
+
+  // G leaf read of the watched address in flight
+  addr_t race_addr;
+  bit    race_seen;
+  bit    race_pending;
+
+  always @(posedge clk) begin
+    if (pool_axi_req_valid && axi_pool_req_ready && race_addr != 0 && addr_t'(pool_axi_req.addr) == race_addr) begin
+      race_seen    = 1;
+      race_pending = 1;
+    end
+    if (axi_pool_rd_valid) race_pending = 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fault log
+  // ---------------------------------------------------------------------------
+  // The register block applies the log enable, so the pool presents every
+  // record whatever its value.
+  task automatic test_log_disable();
+    addr_t    root;
+    sst_ctx_t ctx;
+    walk_item item;
+    int       logged;
+    $display("fault log enable");
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    logged = log_count[LOG_PAGE];
+    cfg.fault_log_enable = 0;
+    run_one("page fault, log enable clear", ctx, 'h00a00, ACCESS_LOAD, FAULT_PAGE, item);
+    cfg.fault_log_enable = 1;
+    if (log_count[LOG_PAGE] != logged + 1) $fatal(1, "page fault not presented with the log enable clear");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1161,14 +1727,32 @@ module tb_walker
     rst_n = 1;
     repeat (2) @(posedge clk);
 
-    test_single_stage();
-    test_g_only();
-    test_nested();
-    test_ad();
-    test_eight_at_once();
-    test_random(8000);
-    test_reset();
+    // caches off, then on
+    for (int phase = 0; phase < 2; phase++) begin
+      caches_enable(phase == 1);
+      $display("== walk caches %s", caches_on() ? "on" : "off");
+      test_single_stage();
+      test_g_only();
+      test_nested();
+      test_ad();
+      test_eight_at_once();
+      test_warm_walks();
+      test_marking();
+      test_insert_race();
+      test_log_disable();
+      test_random(8000);
+      test_reset();
+    end
 
+    // every fault-log cause was seen and checked
+    foreach (log_count[cause]) begin
+      if (log_count[cause] == 0) $fatal(1, "no fault-log record of cause %s", sst_log_cause_e'(cause));
+    end
+    if (log_implicit == 0) $fatal(1, "no implicit guest-page fault logged");
+    $display("fault-log records checked: page %0d, guest-page %0d (implicit %0d), access %0d, retry limit %0d",
+             log_count[LOG_PAGE], log_count[LOG_GUEST_PAGE], log_implicit, log_count[LOG_ACCESS],
+             log_count[LOG_AD_RETRY]);
+    $display("%0d dropped results checked", drop_count);
     $display("%0d walk results checked", checked);
     $display("RESULT: PASS walker");
     $finish;
