@@ -42,6 +42,13 @@ package sst_ref_pkg;
     sst_word_t value;
   } sst_ref_ad_t;
 
+  // One memory write seen by the journal
+  typedef struct {
+    sst_pa_t   addr;
+    sst_word_t old_value;
+    sst_word_t new_value;
+  } sst_ref_write_t;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -131,10 +138,13 @@ package sst_ref_pkg;
   //   is_error(addr)
   //   copy()                          independent snapshot, for the scoreboard
   //   clear(), words_used()
+  // While journal_on is set, every write is also appended to journal.
   class sst_ref_memory;
-    sst_word_t default_value = '0;
-    sst_word_t words[sst_pa_t];
-    bit        error_pages[sst_ppn_t];
+    sst_word_t      default_value = '0;
+    sst_word_t      words[sst_pa_t];
+    bit             error_pages[sst_ppn_t];
+    bit             journal_on    = 1'b0;
+    sst_ref_write_t journal[$];
 
     function sst_pa_t align(sst_pa_t addr);
       return {addr[PA_W-1:3], 3'b000};
@@ -147,6 +157,7 @@ package sst_ref_pkg;
     endfunction
 
     function void write(sst_pa_t addr, sst_word_t data);
+      if (journal_on) journal.push_back('{addr: align(addr), old_value: read(addr), new_value: data});
       words[align(addr)] = data;
     endfunction
 
@@ -174,6 +185,7 @@ package sst_ref_pkg;
     function void clear();
       words.delete();
       error_pages.delete();
+      journal.delete();
     endfunction
 
     function int unsigned words_used();
@@ -813,6 +825,8 @@ package sst_ref_pkg;
   //   map(space, va, ppn, level, flags)    any level and flags (a guest PPN in a
   //                                        guest space), replaces what was there
   //   unmap, set_flags, remap, corrupt     edit the entry at va and level
+  //   table_of, unlink_table               table page of an entry, cut it out
+  //   move_guest_table(vm, gppn)           new host page for a guest table
   //   pte_addr(space, va, level, create)   host PA of that entry, 0 if absent
   //   read_pte, write_pte
   //   map_random(space, level, flags)      fresh VA and page, returns the record
@@ -1051,6 +1065,59 @@ package sst_ref_pkg;
       pte[PTE_PPN_LSB+:PPN_W]      = ppn;
       mem.write(addr, pte);
       if (record != null && record.level == level) record.ppn = ppn;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Table pages
+    // -------------------------------------------------------------------------
+    // Page number of the table that holds the entry of va at level, in the
+    // space's own physical space (guest-physical for a guest space). The host
+    // page is pte_addr() >> 12. Returns 0 when the table is absent.
+    function sst_ppn_t table_of(sst_pt_space space, sst_word_t va, sst_level_e level);
+      sst_pa_t  addr = pte_addr(space, va, level, 1'b0);
+      sst_ppn_t host = sst_ppn_t'(addr >> PAGE_SHIFT);
+      space = leaf_space(space);
+      if (addr == '0) return '0;
+      if (space.kind != SPACE_GUEST || space.vm.g_space.mode == MODE_BARE) return host;
+      foreach (space.vm.backing[gppn]) if (space.vm.backing[gppn] == host) return gppn;
+      return '0;
+    endfunction
+
+    // Cuts the table that holds the entry of va at level out of its tree by
+    // clearing the pointer to it, and forgets every mapping below. Returns
+    // the host page of the table, or 0 when there is none.
+    function sst_ppn_t unlink_table(sst_pt_space space, sst_word_t va, sst_level_e level);
+      sst_level_e upper;
+      sst_pa_t    entry;
+      sst_pa_t    pointer;
+      space = leaf_space(space);
+      if (int'(level) >= int'(top_level(space))) return '0;
+      upper   = sst_level_e'(int'(level) + 1);
+      entry   = pte_addr(space, va, level, 1'b0);
+      pointer = pte_addr(space, va, upper, 1'b0);
+      if (entry == '0 || pointer == '0) return '0;
+      mem.write(pointer, '0);
+      forget(space, va & ~(sst_page_bytes(upper) - 1), upper);
+      return sst_ppn_t'(entry >> PAGE_SHIFT);
+    endfunction
+
+    // Moves guest table page gppn of vm to a fresh host page with the same
+    // entries and points its G-stage leaf there. Returns the old host page,
+    // or 0 when gppn is not a guest table page.
+    function sst_ppn_t move_guest_table(sst_pt_vm vm, sst_ppn_t gppn);
+      sst_ppn_t old_page;
+      sst_ppn_t new_page;
+      sst_pa_t  from;
+      if (!vm.backing.exists(gppn)) return '0;
+      old_page = vm.backing[gppn];
+      new_page = alloc_table();
+      for (int i = 0; i < 512; i++) begin
+        from = (sst_pa_t'(old_page) << PAGE_SHIFT) + sst_pa_t'(8 * i);
+        if (mem.written(from)) mem.write((sst_pa_t'(new_page) << PAGE_SHIFT) + sst_pa_t'(8 * i), mem.read(from));
+      end
+      vm.backing[gppn] = new_page;
+      remap(vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT, LEVEL_4K, new_page);
+      return old_page;
     endfunction
 
     // The entry at va and level is damaged in place. The pointer kinds expect

@@ -60,6 +60,8 @@ module sst_tb_axi_mem
     logic [AXI_ADDR_W-1:0] addr;
     logic                  lock;
     longint                due;
+    logic                  early;
+    logic [AXI_DATA_W-1:0] data;
   } axi_addr_t;
 
   typedef struct {
@@ -103,6 +105,21 @@ module sst_tb_axi_mem
 
   function automatic longint due_cycle();
     return cycle + longint'($urandom_range(env.axi.latency_max, env.axi.latency_min));
+  endfunction
+
+  function automatic logic slow_page(logic [AXI_ADDR_W-1:0] addr);
+    return env.axi.slow_pages.exists(addr[AXI_ADDR_W-1:12]);
+  endfunction
+
+  function automatic axi_addr_t read_entry();
+    axi_addr_t entry;
+    entry.addr  = araddr;
+    entry.lock  = arlock;
+    entry.due   = due_cycle();
+    entry.early = slow_page(araddr);
+    entry.data  = env.memory_read(araddr);
+    if (entry.early) entry.due += longint'(env.axi.slow_pages[araddr[AXI_ADDR_W-1:12]]);
+    return entry;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -185,6 +202,7 @@ module sst_tb_axi_mem
       w_queue.delete();
       reads_outstanding = 0;
       cycle             = 0;
+      if (env != null) env.axi.reads_in_flight = 0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -201,6 +219,10 @@ module sst_tb_axi_mem
       automatic logic b_busy = bvalid;
       cycle++;
 
+      // OS writes break exclusives like any other writer
+      env.reuse_pending_pages();
+      while (env.monitor_breaks.size() != 0) monitor_clear(env.monitor_breaks.pop_front());
+
       // handshakes completed at this edge
       if (rvalid && rready) begin
         void'(read_queue[rid].pop_front());
@@ -214,13 +236,21 @@ module sst_tb_axi_mem
       end
       if (arvalid && arready) begin
         check_read_request();
-        read_queue[arid].push_back('{addr: araddr, lock: arlock, due: due_cycle()});
+        read_queue[arid].push_back(read_entry());
+        env.read_accepted(araddr, arlock, arid);
+
+        // An early sample is the exclusive read, so the monitor arms now
+        if (arlock && slow_page(araddr)) begin
+          monitor_armed[arid] = 1'b1;
+          monitor_addr[arid]  = granule(araddr);
+        end
         reads_outstanding++;
         env.axi.reads++;
       end
       if (awvalid && awready) begin
         check_write_request();
-        aw_queue.push_back('{addr: awaddr, lock: awlock, due: due_cycle()});
+        env.write_accepted(awaddr);
+        aw_queue.push_back('{addr: awaddr, lock: awlock, due: due_cycle(), early: 1'b0, data: '0});
         aw_id_queue.push_back(awid);
         writes_outstanding[awid]++;
         env.axi.writes++;
@@ -239,7 +269,7 @@ module sst_tb_axi_mem
       end
 
       // next read beat, any ID whose head is due
-      if (!r_busy) begin
+      if (!r_busy && !env.axi.stall) begin
         r_candidates.delete();
         for (int id = 0; id < N_IDS; id++) begin
           if (read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) r_candidates.push_back(id);
@@ -248,13 +278,15 @@ module sst_tb_axi_mem
           automatic logic [AXI_ID_W-1:0]   id    = r_candidates[$urandom_range(r_candidates.size() - 1)];
           automatic axi_addr_t             head  = read_queue[id][0];
           automatic logic [1:0]            error = env.axi_error_of(head.addr, 1'b0, cycle);
-          automatic logic [AXI_DATA_W-1:0] data  = env.memory_read(head.addr);
+          automatic logic [AXI_DATA_W-1:0] data  = head.early ? head.data : env.memory_read(head.addr);
           if (error != RESP_OKAY) begin
             rresp <= error;
             rdata <= {$urandom, $urandom};
           end else if (head.lock) begin
-            monitor_armed[id] = 1'b1;
-            monitor_addr[id]  = granule(head.addr);
+            if (!head.early) begin
+              monitor_armed[id] = 1'b1;
+              monitor_addr[id]  = granule(head.addr);
+            end
             rresp <= RESP_EXOKAY;
             rdata <= data;
             env.axi.exclusive_reads++;
@@ -271,13 +303,16 @@ module sst_tb_axi_mem
           rid    <= id;
           rlast  <= 1'b1;
           rvalid <= 1'b1;
+          env.read_returned(head.addr);
         end else begin
           rvalid <= 1'b0;
         end
+      end else if (!r_busy) begin
+        rvalid <= 1'b0;
       end
 
       // next write response
-      if (!b_busy) begin
+      if (!b_busy && !env.axi.stall) begin
         b_candidates.delete();
         for (int id = 0; id < N_IDS; id++) begin
           if (b_queue[id].size() != 0 && b_queue[id][0].due <= cycle) b_candidates.push_back(id);
@@ -290,12 +325,14 @@ module sst_tb_axi_mem
         end else begin
           bvalid <= 1'b0;
         end
+      end else if (!b_busy) begin
+        bvalid <= 1'b0;
       end
 
       // backpressure for the next cycle
-      arready <= ready_roll(env.axi.ready_percent);
-      awready <= ready_roll(env.axi.ready_percent);
-      wready  <= ready_roll(env.axi.ready_percent);
+      arready <= !env.axi.stall && ready_roll(env.axi.ready_percent);
+      awready <= !env.axi.stall && ready_roll(env.axi.ready_percent);
+      wready  <= !env.axi.stall && ready_roll(env.axi.ready_percent);
     end
   end
 

@@ -55,6 +55,20 @@ package sst_tb_pkg;
     sst_tb_addr_t competitor_addr;
     int           competitor_count;
     longint       competitor_writes;
+
+    // every channel held: no ARREADY, AWREADY, WREADY, and no new RVALID or BVALID
+    bit           stall;
+
+    // Reads of a slow page take the extra cycles and return memory as it was
+    // when the address was accepted.
+    int unsigned  slow_pages [sst_ppn_t];
+    longint       read_accept_cycle [sst_tb_addr_t];
+    longint       read_return_cycle [sst_tb_addr_t];
+    longint       writes_issued     [sst_tb_addr_t];
+    longint       exclusive_accept  [sst_tb_addr_t];
+    longint       freed_reads;
+    longint       reads_in_flight;
+    bit           walkers_seen [MAX_WALKERS];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -81,6 +95,37 @@ package sst_tb_pkg;
     longint          ack_cycle;
   endclass
 
+  // One OS write to page-table memory. Its old value stays a valid answer
+  // until the fence that follows it is acknowledged (fence_core -1: never).
+  class sst_tb_edit;
+    sst_tb_addr_t addr;
+    logic [63:0]  old_value;
+    logic [63:0]  new_value;
+    longint       cycle;
+    int           fence_core;
+    longint       fence_serial;
+    longint       ack_cycle = -1;
+    bit           watched;
+  endclass
+
+  // Table page freed by the OS, reused as data once its fence is acknowledged
+  class sst_tb_freed;
+    sst_ppn_t    page;
+    int unsigned fence_core;
+    longint      fence_serial;
+    longint      ack_cycle = -1;
+  endclass
+
+  // One shootdown as seen at a fence port
+  class sst_tb_fence_record;
+    int unsigned core;
+    sst_fence_t  fence;
+    longint      serial;
+    longint      request_cycle;
+    longint      accept_cycle;
+    longint      ack_cycle = -1;
+  endclass
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -100,6 +145,9 @@ package sst_tb_pkg;
     int unsigned     release_edges;
     bit              ready_seen   [N_PORTS];
     int unsigned     errors;
+    bit              errors_expected;
+    int unsigned     expected_errors;
+    bit              edits_dead_at_once;
     int unsigned     errors_printed;
     longint          serial;
 
@@ -114,11 +162,17 @@ package sst_tb_pkg;
     sst_tb_request    outstanding  [N_PORTS][N_TAGS];
     sst_tb_stimulus_t stimulus     [N_PORTS][$];
     sst_tb_stimulus_t retry_queue  [N_PORTS][$];
-    logic             presented    [N_PORTS];
-    logic             hit_due      [N_PORTS];
-    logic [TAG_W-1:0] hit_due_tag  [N_PORTS];
+    bit               presented    [N_PORTS];
+    bit               hit_due      [N_PORTS];
+    bit   [TAG_W-1:0] hit_due_tag  [N_PORTS];
     int unsigned      issue_percent = 100;
     bit               port_enable  [N_PORTS];
+
+    // A port issues nothing new while it has miss_limit misses pending, and
+    // backs off longer after each retry in a row.
+    int unsigned      miss_limit    = N_TAGS;
+    int unsigned      retry_backoff = 2;
+    int unsigned      retry_run    [N_PORTS];
 
     // ---------------------------------------------------------------------
     // Statistics
@@ -136,17 +190,39 @@ package sst_tb_pkg;
     int     latency_general_ahead [$];
     longint latency_contaminated;
     longint ad_checks;
+    longint fast_completions;
+    longint completion_cycles;
+    int     completion_worst;
+    longint hits_by_port      [N_PORTS];
+    longint stale_before_ack;
+    int     fast_limit = 10;
 
     // ---------------------------------------------------------------------
     // Fence state
     // ---------------------------------------------------------------------
     sst_fence_t  fence_queue   [MAX_CORES][$];
-    logic        fence_busy    [MAX_CORES];
+    bit          fence_busy    [MAX_CORES];
     longint      fence_issue   [MAX_CORES];
     longint      fence_serial  [MAX_CORES];
     longint      fence_acks;
     int          fence_latency [$];
     sst_tb_stale stale         [$];
+
+    sst_tb_fence_record fence_log      [$];
+    sst_tb_fence_record fence_current  [MAX_CORES];
+    longint             fence_request  [MAX_CORES];
+    bit                 fence_presented[MAX_CORES];
+
+    // ---------------------------------------------------------------------
+    // OS edits
+    // ---------------------------------------------------------------------
+    sst_tb_edit   edits          [$];
+    sst_tb_freed  freed          [$];
+    sst_tb_freed  reuse_pending  [$];
+    sst_tb_addr_t monitor_breaks [$];
+    longint       freed_since    [sst_ppn_t];
+    bit           watch_edits;
+    int unsigned  edit_limit = 512;
 
     function new();
       axi    = new();
@@ -159,6 +235,11 @@ package sst_tb_pkg;
     // Error reporting
     // ---------------------------------------------------------------------
     function void error(string message);
+      if (errors_expected) begin
+        expected_errors++;
+        if (expected_errors <= 4) $display("EXPECTED %0d @%0d: %s", expected_errors, cycle, message);
+        return;
+      end
       errors++;
       errors_printed++;
       if (errors_printed <= ERROR_PRINT) $display("ERROR %0d @%0d: %s", errors, cycle, message);
@@ -205,10 +286,22 @@ package sst_tb_pkg;
         error($sformatf("memory: block write to %h which is not a valid leaf (%h)", addr, old_data));
       end
 
-      allowed = (set_bits == '0);
-      for (int p = 0; p < N_PORTS && !allowed; p++) begin
-        for (int t = 0; t < N_TAGS && !allowed; t++) begin
-          if (outstanding[p][t] != null) allowed = update_allowed(outstanding[p][t].req, addr, set_bits);
+      if (freed_since.exists(addr[PA_W-1:OFFSET_W]) && freed_since[addr[PA_W-1:OFFSET_W]] < cycle) begin
+        error($sformatf("memory: A/D write to %h in a table page freed and acknowledged at %0d", addr,
+                        freed_since[addr[PA_W-1:OFFSET_W]]));
+      end
+      allowed = (set_bits == '0) || update_allowed_any(addr, set_bits);
+
+      // A walk may still see the tables as they were before an edit whose
+      // fence is not yet acknowledged
+      if (!allowed) begin
+        int unsigned    live[$];
+        sst_ref_write_t saved[$];
+        foreach (edits[i]) if (edits[i].ack_cycle < 0 || edits[i].ack_cycle >= cycle) live.push_back(i);
+        if (live.size() != 0) begin
+          revert_edits(live, saved);
+          allowed = update_allowed_any(addr, set_bits);
+          restore_edits(saved);
         end
       end
       if (!allowed) begin
@@ -255,6 +348,15 @@ package sst_tb_pkg;
       return result;
     endfunction
 
+    function bit update_allowed_any(sst_tb_addr_t addr, logic [63:0] bits);
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int t = 0; t < N_TAGS; t++) begin
+          if (outstanding[p][t] != null && update_allowed(outstanding[p][t].req, addr, bits)) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function bit update_allowed(sst_lookup_req_t req, sst_tb_addr_t addr, logic [63:0] bits);
       sst_ref_result result;
       result = expect_of(req);
@@ -299,42 +401,134 @@ package sst_tb_pkg;
       sst_ref_result   result;
       sst_tb_outcome_t expected;
       sst_tb_outcome_t seen;
-      bit              match;
       string           where;
+      int              verdict;
+      int              stale_from;
 
       where = $sformatf("core %0d %s tag %0d %s", record.core, record.port == PORT_INST ? "inst" : "data",
                         record.req.tag, from_completion ? "completion" : "hit channel");
-      seen = '{fault: fault, ppn: ppn, level: level, fault_gpa: fault_gpa, fault_implicit: fault_implicit};
+      seen     = '{fault: fault, ppn: ppn, level: level, fault_gpa: fault_gpa, fault_implicit: fault_implicit};
       result   = expect_of(record.req);
       expected = outcome_of(result, from_completion);
-      match    = outcome_match(expected, seen);
 
-      if (!match && memory.error_pages.num() != 0) begin
-        sst_ref_result cached;
-        cached = expect_without_errors(record.req);
-        match  = outcome_match(outcome_of(cached, from_completion), seen);
-        if (match) result = cached;
+      // Invariant 3: the page tables as they are now, or as they were before
+      // an edit whose fence is not yet acknowledged
+      verdict = state_verdict(record, seen, from_completion);
+      if (verdict == 2) begin
+        if (seen.fault == FAULT_ACCESS) access_faults++;
+        if (seen.fault == FAULT_NONE) ad_checks++;
+        return;
       end
-      if (match && seen.fault == FAULT_ACCESS) access_faults++;
+      if (live_state_match(record, seen, from_completion)) begin
+        stale_before_ack++;
+        return;
+      end
+      if (fence_armed && stale_match(record, seen)) return;
 
-      if (!match && fence_armed) match = stale_match(record, seen);
-
-      if (!match) begin
-        error($sformatf("%s: %s\n    expected %s\n    seen     %s\n    model    %s s1 perm %b g perm %b",
-                        where, req_string(record.req), outcome_string(expected), outcome_string(seen),
-                        result.sprint(), result.s1_perm, result.g_perm));
+      // Invariant 2: the answer of a state that an acknowledged fence retired
+      stale_from = dead_state_match(record, seen, from_completion);
+      if (stale_from >= 0) begin
+        error($sformatf("%s: %s\n    reflects the PTE at %h as it was before the edit at %0d, whose fence (core %0d) was acknowledged at %0d\n    expected %s\n    seen     %s",
+                        where, req_string(record.req), edits[stale_from].addr, edits[stale_from].cycle,
+                        edits[stale_from].fence_core, edits[stale_from].ack_cycle, outcome_string(expected),
+                        outcome_string(seen)));
         return;
       end
 
-      // A final translation leaves nothing for hardware A/D to do
-      if (seen.fault == FAULT_NONE) begin
-        ad_checks++;
-        if (result.ad_updates.size() != 0) begin
-          error($sformatf("%s: %s\n    translated but PTE %h is %h, needs %h", where, req_string(record.req),
-                          result.ad_updates[0].addr, memory_read(result.ad_updates[0].addr),
-                          result.ad_updates[0].value));
-        end
+      if (verdict == 1) begin
+        error($sformatf("%s: %s\n    translated but PTE %h is %h, needs %h", where, req_string(record.req),
+                        result.ad_updates[0].addr, memory_read(result.ad_updates[0].addr),
+                        result.ad_updates[0].value));
+        return;
       end
+      error($sformatf("%s: %s\n    expected %s\n    seen     %s\n    model    %s s1 perm %b g perm %b", where,
+                      req_string(record.req), outcome_string(expected), outcome_string(seen), result.sprint(),
+                      result.s1_perm, result.g_perm));
+    endfunction
+
+    // 0: no match, 1: the translation matches but an A/D update is still
+    // needed, 2: full match, on the memory as it is now
+    function int state_verdict(sst_tb_request record, sst_tb_outcome_t seen, bit from_completion);
+      sst_ref_result result;
+      result = expect_of(record.req);
+      if (!outcome_match(outcome_of(result, from_completion), seen)) begin
+        if (memory.error_pages.num() == 0) return 0;
+        result = expect_without_errors(record.req);
+        if (!outcome_match(outcome_of(result, from_completion), seen)) return 0;
+      end
+
+      // A final translation leaves nothing for hardware A/D to do
+      if (seen.fault == FAULT_NONE && result.ad_updates.size() != 0) return 1;
+      return 2;
+    endfunction
+
+    // Writes the old values of the chosen edits, newest first, and returns
+    // what they overwrote so that restore_edits() can put it back.
+    function void revert_edits(int unsigned chosen[$], ref sst_ref_write_t saved[$]);
+      bit journal;
+      journal = memory.journal_on;
+      memory.journal_on = 1'b0;
+      saved.delete();
+      for (int k = chosen.size() - 1; k >= 0; k--) begin
+        sst_tb_edit edit;
+        edit = edits[chosen[k]];
+        saved.push_back('{addr: edit.addr, old_value: memory.read(edit.addr), new_value: edit.old_value});
+        memory.write(edit.addr, edit.old_value);
+      end
+      memory.journal_on = journal;
+    endfunction
+
+    function void restore_edits(sst_ref_write_t saved[$]);
+      bit journal;
+      journal = memory.journal_on;
+      memory.journal_on = 1'b0;
+      for (int k = saved.size() - 1; k >= 0; k--) memory.write(saved[k].addr, saved[k].old_value);
+      memory.journal_on = journal;
+    endfunction
+
+    // Tries the states before each live edit, going back in time, and each
+    // live edit undone alone, because a walk may mix reads from both sides
+    // of an edit.
+    function bit live_state_match(sst_tb_request record, sst_tb_outcome_t seen, bit from_completion);
+      int unsigned    live[$];
+      int unsigned    chosen[$];
+      sst_ref_write_t saved[$];
+      bit             found;
+      foreach (edits[i]) if (edits[i].ack_cycle < 0 || edits[i].ack_cycle >= cycle) live.push_back(i);
+      found = 1'b0;
+      for (int k = live.size() - 1; k >= 0 && !found; k--) begin
+        chosen = live[k:$];
+        revert_edits(chosen, saved);
+        found = (state_verdict(record, seen, from_completion) == 2);
+        restore_edits(saved);
+        if (found || k == live.size() - 1) continue;
+        chosen = '{live[k]};
+        revert_edits(chosen, saved);
+        found = (state_verdict(record, seen, from_completion) == 2);
+        restore_edits(saved);
+      end
+      return found;
+    endfunction
+
+    // Index of the newest acknowledged edit whose undoing explains the
+    // answer, or -1
+    function int dead_state_match(sst_tb_request record, sst_tb_outcome_t seen, bit from_completion);
+      int unsigned    chosen[$];
+      sst_ref_write_t saved[$];
+      bit             found;
+      for (int k = edits.size() - 1; k >= 0 && k >= edits.size() - 64; k--) begin
+        chosen = '{};
+        for (int i = k; i < edits.size(); i++) chosen.push_back(i);
+        revert_edits(chosen, saved);
+        found = (state_verdict(record, seen, from_completion) == 2);
+        restore_edits(saved);
+        if (!found) continue;
+        for (int i = edits.size() - 1; i >= k; i--) begin
+          if (edits[i].ack_cycle >= 0 && edits[i].ack_cycle < cycle) return i;
+        end
+        return -1;
+      end
+      return -1;
     endfunction
 
     // Invariant 2: a stale result is accepted only until its fence is acknowledged
@@ -345,7 +539,7 @@ package sst_tb_pkg;
         if (old_req.va[VA_W-1:OFFSET_W] != record.req.va[VA_W-1:OFFSET_W]) continue;
         if (sst_ctx_normalize(old_req.ctx) != sst_ctx_normalize(record.req.ctx)) continue;
         if (stale[i].outcome.fault != seen.fault || stale[i].outcome.ppn != seen.ppn) continue;
-        if (stale[i].ack_cycle >= 0 && stale[i].ack_cycle < record.accept_cycle) begin
+        if (stale[i].ack_cycle >= 0 && stale[i].ack_cycle < cycle) begin
           error($sformatf("core %0d tag %0d: result of a PTE covered by a fence acknowledged at %0d: %s", record.core,
                           record.req.tag, stale[i].ack_cycle, req_string(record.req)));
           return 1'b1;
@@ -441,6 +635,8 @@ package sst_tb_pkg;
       case (rsp.status)
         LOOKUP_HIT: begin
           hits++;
+          hits_by_port[index]++;
+          retry_run[index] = 0;
           check_final(record, FAULT_NONE, rsp.ppn, rsp.level, '0, 1'b0, 1'b0);
           retire(record);
         end
@@ -450,12 +646,17 @@ package sst_tb_pkg;
           retire(record);
         end
         LOOKUP_RETRY: begin
+          int unsigned wait_cycles;
           retries++;
-          retry_queue[index].push_back('{req: record.req, not_before: cycle + $urandom_range(12, 2)});
+          wait_cycles = retry_backoff << (retry_run[index] < 5 ? retry_run[index] : 5);
+          if (retry_run[index] < 31) retry_run[index]++;
+          retry_queue[index].push_back('{req: record.req, not_before: cycle + wait_cycles +
+                                          $urandom_range(wait_cycles)});
           retire(record);
         end
         default: begin
           misses++;
+          retry_run[index] = 0;
           record.missed = 1'b1;
           record.ahead  = 0;
           for (int t = 0; t < N_TAGS; t++) begin
@@ -494,6 +695,9 @@ package sst_tb_pkg;
     function void latency_sample(sst_tb_request record);
       int latency;
       latency = int'(cycle - record.accept_cycle);
+      if (latency <= fast_limit) fast_completions++;
+      completion_cycles += latency;
+      if (latency > completion_worst) completion_worst = latency;
       if (axi.reads != record.reads_at_accept) begin
         latency_contaminated++;
         return;
@@ -512,6 +716,13 @@ package sst_tb_pkg;
       latency_contaminated = 0;
     endfunction
 
+    function int unsigned misses_pending(int unsigned index);
+      int unsigned count;
+      count = 0;
+      for (int t = 0; t < N_TAGS; t++) if (outstanding[index][t] != null && outstanding[index][t].missed) count++;
+      return count;
+    endfunction
+
     function bit port_next(int unsigned core, int unsigned port, output sst_lookup_req_t req);
       int unsigned      index;
       logic [TAG_W-1:0] free_tags[$];
@@ -520,6 +731,7 @@ package sst_tb_pkg;
       if ($urandom_range(99) >= issue_percent) return 1'b0;
       for (int t = 0; t < N_TAGS; t++) if (outstanding[index][t] == null) free_tags.push_back(t);
       if (free_tags.size() == 0) return 1'b0;
+      if (misses_pending(index) >= miss_limit) return 1'b0;
 
       // A core stalls behind a retried access, as a pipeline would
       if (retry_queue[index].size() != 0) begin
@@ -536,20 +748,35 @@ package sst_tb_pkg;
     // Fence port callbacks
     // ---------------------------------------------------------------------
     function void fence_reset(int unsigned core);
-      fence_busy[core] = 1'b0;
+      fence_busy[core]      = 1'b0;
+      fence_presented[core] = 1'b0;
     endfunction
 
     function bit fence_next(int unsigned core, output sst_fence_t fence);
       if (fence_busy[core] || fence_queue[core].size() == 0) return 1'b0;
       fence = fence_queue[core][0];
+      if (!fence_presented[core]) begin
+        fence_presented[core] = 1'b1;
+        fence_request[core]   = cycle + 1;
+      end
       return 1'b1;
     endfunction
 
     function void fence_accepted(int unsigned core, sst_fence_t fence);
+      sst_tb_fence_record record;
       void'(fence_queue[core].pop_front());
-      fence_busy[core]  = 1'b1;
-      fence_issue[core] = cycle;
+      fence_busy[core]      = 1'b1;
+      fence_presented[core] = 1'b0;
+      fence_issue[core]     = fence_request[core];
       fence_serial[core]++;
+      record               = new();
+      record.core          = core;
+      record.fence         = fence;
+      record.serial        = fence_serial[core];
+      record.request_cycle = fence_request[core];
+      record.accept_cycle  = cycle;
+      fence_current[core]  = record;
+      fence_log.push_back(record);
     endfunction
 
     function void fence_acked(int unsigned core);
@@ -560,9 +787,177 @@ package sst_tb_pkg;
       fence_busy[core] = 1'b0;
       fence_acks++;
       fence_latency.push_back(int'(cycle - fence_issue[core]));
+      if (fence_current[core] != null) fence_current[core].ack_cycle = cycle;
       foreach (stale[i]) begin
         if (stale[i].fence_core == core && stale[i].fence_serial == fence_serial[core] && stale[i].ack_cycle < 0)
           stale[i].ack_cycle = cycle;
+      end
+      foreach (edits[i]) begin
+        if (edits[i].fence_core == int'(core) && edits[i].fence_serial == fence_serial[core] &&
+            edits[i].ack_cycle < 0)
+          edits[i].ack_cycle = cycle;
+      end
+      foreach (freed[i]) begin
+        if (freed[i].fence_core == core && freed[i].fence_serial == fence_serial[core] && freed[i].ack_cycle < 0) begin
+          freed[i].ack_cycle          = cycle;
+          freed_since[freed[i].page]  = cycle;
+          reuse_pending.push_back(freed[i]);
+        end
+      end
+    endfunction
+
+    // The OS reuses a page only after it has seen the acknowledgment, so the
+    // memory model calls this first thing at the edge after it.
+    function void reuse_pending_pages();
+      while (reuse_pending.size() != 0) reuse_freed(reuse_pending.pop_front());
+    endfunction
+
+    // A freed table page becomes data: it is filled with leaf-looking PTEs
+    // whose A bit is clear, so that a stale walk that reads it would try an
+    // A/D write, which block_write() reports.
+    function void reuse_freed(sst_tb_freed page);
+      sst_tb_addr_t base;
+      bit           journal;
+      base              = sst_tb_addr_t'(page.page) << OFFSET_W;
+      journal           = memory.journal_on;
+      memory.journal_on = 1'b0;
+      for (int i = 0; i < 512; i++) begin
+        logic [63:0] junk;
+        junk = {10'b0, 44'($urandom) ^ (44'(page.page) << 9), 10'h00f};
+        memory.write(base + sst_tb_addr_t'(8 * i), junk);
+        monitor_breaks.push_back(base + sst_tb_addr_t'(8 * i));
+      end
+      memory.journal_on = journal;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // OS and hypervisor edits
+    // ---------------------------------------------------------------------
+    // Page-table writes between os_begin() and os_fence() are edits that the
+    // fence, queued on the given core, makes dead once acknowledged.
+    function void os_begin();
+      memory.journal.delete();
+      memory.journal_on = 1'b1;
+    endfunction
+
+    function void os_free(sst_ppn_t page);
+      sst_tb_freed record;
+      record            = new();
+      record.page       = page;
+      record.fence_core = MAX_CORES;
+      freed.push_back(record);
+    endfunction
+
+    function longint os_fence(int unsigned core, sst_fence_t fence);
+      longint serial_of_fence;
+      serial_of_fence = fence_serial[core] + fence_queue[core].size() + 1;
+      os_record(int'(core), serial_of_fence);
+      foreach (freed[i]) begin
+        if (freed[i].fence_core == MAX_CORES) begin
+          freed[i].fence_core   = core;
+          freed[i].fence_serial = serial_of_fence;
+        end
+      end
+      fence_queue[core].push_back(fence);
+      return serial_of_fence;
+    endfunction
+
+    // Links the edits to a fence that the test queues on core later, before
+    // any other fence of that core
+    function longint os_link(int unsigned core);
+      longint serial_of_fence;
+      serial_of_fence = fence_serial[core] + fence_queue[core].size() + 1;
+      os_record(int'(core), serial_of_fence);
+      return serial_of_fence;
+    endfunction
+
+    // Writes that need no fence, such as a new mapping, stay valid answers
+    function void os_end();
+      os_record(-1, 0);
+    endfunction
+
+    function void os_record(int fence_core, longint serial_of_fence);
+      memory.journal_on = 1'b0;
+      foreach (memory.journal[i]) begin
+        sst_tb_edit edit;
+        edit              = new();
+        edit.addr         = memory.journal[i].addr;
+        edit.old_value    = memory.journal[i].old_value;
+        edit.new_value    = memory.journal[i].new_value;
+        edit.cycle        = cycle;
+        edit.fence_core   = fence_core;
+        edit.fence_serial = serial_of_fence;
+        edit.watched      = watch_edits;
+
+        // Checker self-test: the old value is dead as soon as it is written
+        if (edits_dead_at_once && fence_core >= 0) edit.ack_cycle = cycle;
+        edits.push_back(edit);
+        monitor_breaks.push_back(edit.addr);
+      end
+      memory.journal.delete();
+      prune_edits();
+    endfunction
+
+    // Drops the oldest edits that are no longer needed to judge an answer
+    function void prune_edits();
+      while (edits.size() > edit_limit) begin
+        int oldest;
+        oldest = -1;
+        foreach (edits[i]) begin
+          if (edits[i].ack_cycle >= 0 || edits[i].fence_core < 0) begin
+            oldest = i;
+            break;
+          end
+        end
+        if (oldest < 0) break;
+        edits.delete(oldest);
+      end
+    endfunction
+
+    function void unwatch_edits();
+      foreach (edits[i]) edits[i].watched = 1'b0;
+      watch_edits = 1'b0;
+    endfunction
+
+    function bit fence_idle(int unsigned core);
+      return !fence_busy[core] && fence_queue[core].size() == 0;
+    endfunction
+
+    function bit fences_idle();
+      for (int core = 0; core < n_cores; core++) if (!fence_idle(core)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Memory port observations
+    // ---------------------------------------------------------------------
+    function void read_accepted(sst_tb_addr_t addr, bit exclusive, int unsigned id);
+      axi.read_accept_cycle[{addr[PA_W-1:3], 3'b000}] = cycle;
+      if (exclusive) axi.exclusive_accept[{addr[PA_W-1:3], 3'b000}] = cycle;
+      axi.reads_in_flight++;
+      axi.walkers_seen[id % MAX_WALKERS] = 1'b1;
+      if (freed_since.exists(addr[PA_W-1:OFFSET_W]) && freed_since[addr[PA_W-1:OFFSET_W]] < cycle)
+        axi.freed_reads++;
+    endfunction
+
+    function void read_returned(sst_tb_addr_t addr);
+      axi.read_return_cycle[{addr[PA_W-1:3], 3'b000}] = cycle;
+      axi.reads_in_flight--;
+    endfunction
+
+    function void write_accepted(sst_tb_addr_t addr);
+      axi.writes_issued[{addr[PA_W-1:3], 3'b000}] = cycle;
+      if (freed_since.exists(addr[PA_W-1:OFFSET_W]) && freed_since[addr[PA_W-1:OFFSET_W]] < cycle) begin
+        error($sformatf("memory: write to %h issued into a table page freed and acknowledged at %0d", addr,
+                        freed_since[addr[PA_W-1:OFFSET_W]]));
+      end
+      foreach (edits[i]) begin
+        if (edits[i].watched && edits[i].addr == {addr[PA_W-1:3], 3'b000} && edits[i].ack_cycle >= 0 &&
+            edits[i].ack_cycle < cycle) begin
+          error($sformatf("memory: write to %h issued after the fence of its edit was acknowledged at %0d", addr,
+                          edits[i].ack_cycle));
+          break;
+        end
       end
     endfunction
 

@@ -121,12 +121,53 @@ module sst_tb_tests
     return make_req(pick.va, pick.attr, pick.ctx);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Locality
+  // ---------------------------------------------------------------------------
+  // Each port re-touches a small working set. Calm phases mostly hit it, and
+  // short miss storms draw fresh pages.
+  sst_lookup_req_t working_set [N_PORTS][$];
+  int unsigned     working_size      = 6;
+  int unsigned     hot_percent_calm  = 96;
+  int unsigned     hot_percent_storm = 15;
+  int unsigned     calm_cycles_min   = 300;
+  int unsigned     calm_cycles_max   = 700;
+  int unsigned     storm_cycles_min  = 40;
+  int unsigned     storm_cycles_max  = 140;
+  int unsigned     hot_percent       = 96;
+  longint          phase_end;
+  bit              storm;
+
+  function automatic void next_phase();
+    storm       = !storm;
+    hot_percent = storm ? hot_percent_storm : hot_percent_calm;
+    phase_end   = env.cycle + (storm ? $urandom_range(storm_cycles_max, storm_cycles_min)
+                                     : $urandom_range(calm_cycles_max, calm_cycles_min));
+  endfunction
+
+  function automatic sst_lookup_req_t pick_local(int unsigned core, int unsigned port);
+    int unsigned     index;
+    sst_lookup_req_t req;
+    index = env.port_index(core, port);
+    if (working_set[index].size() != 0 && $urandom_range(99) < hot_percent) begin
+      req                  = working_set[index][$urandom_range(working_set[index].size() - 1)];
+      req.va[OFFSET_W-1:0] = OFFSET_W'($urandom) & (port == PORT_INST ? 12'hffc : 12'hff8);
+      return req;
+    end
+    req = pick_request(port == PORT_INST);
+    if (working_set[index].size() < working_size) working_set[index].push_back(req);
+    else working_set[index][$urandom_range(working_size - 1)] = req;
+    return req;
+  endfunction
+
   // Keeps every port's queue topped up for the given number of cycles
   task automatic feed_random(int unsigned cycles, int unsigned depth = 2);
+    env.miss_limit = L1_MISS;
     repeat (cycles) begin
+      if (env.cycle >= phase_end) next_phase();
       for (int core = 0; core < N_CORES; core++) begin
         for (int port = 0; port < 2; port++) begin
-          while (env.stimulus[env.port_index(core, port)].size() < depth) env.push(core, port, pick_request(port == 0));
+          while (env.stimulus[env.port_index(core, port)].size() < depth) env.push(core, port, pick_local(core, port));
         end
       end
       tick();
@@ -196,6 +237,15 @@ module sst_tb_tests
              env.axi.errors_injected);
     $display("STATS %s: access faults accepted %0d, translations checked for A/D %0d", test_name,
              env.access_faults, env.ad_checks);
+    if (env.accepted != 0 && env.completions != 0) begin
+      $display("STATS %s: l1 hit rate %0.1f%%, l2 hit share %0.1f%% (completions within %0d cycles), retry share %0.1f%%",
+               test_name, 100.0 * real'(env.hits) / real'(env.accepted),
+               100.0 * real'(env.fast_completions) / real'(env.completions), env.fast_limit,
+               100.0 * real'(env.retries) / real'(env.accepted));
+      $display("STATS %s: completion latency mean %0.1f worst %0d cycles, stale answers before their fence %0d",
+               test_name, real'(env.completion_cycles) / real'(env.completions), env.completion_worst,
+               env.stale_before_ack);
+    end
     if (env.errors != 0) $fatal(1, "RESULT: FAIL %s with %0d errors", test_name, env.errors);
     $display("RESULT: PASS %s", test_name);
     $finish;
@@ -757,15 +807,26 @@ module sst_tb_tests
     drain(2000);
   endtask
 
+  `include "sst_tb_ring_tests.svh"
+
+  `include "sst_tb_reg_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   initial begin
-    // Drop reset after time zero so every asynchronous reset sees an edge
+    // Drop reset after time zero so every asynchronous reset sees an edge.
+    // A flop behind the reset synchronizer whose random start value already
+    // equals its reset value sees no edge and is reset at the first clock, so
+    // assertions sleep through that first edge.
+    $assertoff;
     env   = new();
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    $asserton;
     env.n_cores   = N_CORES;
     env.n_slices  = N_SLICES;
     env.n_walkers = N_WALKERS;
@@ -798,6 +859,36 @@ module sst_tb_tests
       "measure_l1_hit":       test_measure_l1_hit();
       "measure_l2_hit":       test_measure_l2_hit();
       "fence_shootdown":      test_fence_shootdown();
+      "regs_access":              test_regs_access();
+      "regs_l2_disable":          test_regs_l2_disable();
+      "regs_hw_ad_disable":       test_regs_hw_ad_disable();
+      "regs_cache_enables":       test_regs_cache_enables();
+      "regs_fault_log":           test_regs_fault_log();
+      "regs_domains":             test_regs_domains();
+      "guest_implicit_fault_ptp": test_guest_implicit_fault_ptp();
+      "measure_walk_reads":       test_measure_walk_reads();
+      "os_host":                            test_os_host();
+      "os_nested":                          test_os_nested();
+      "ring_checker_self_test":             test_ring_checker_self_test();
+      "ring_miss_sent_behind_fence":        test_ring_miss_sent_behind_fence();
+      "ring_walk_result_after_retire":      test_ring_walk_result_after_retire();
+      "ring_ad_write_after_ack":            test_ring_ad_write_after_ack();
+      "ring_superpage_va_fence_other_page": test_ring_superpage_va_fence_other_page();
+      "ring_walk_cache_insert_race":        test_ring_walk_cache_insert_race();
+      "ring_slice_done_after_clear":        test_ring_slice_done_after_clear();
+      "l1_miss_sent_in_arrival_cycle":      test_l1_miss_sent_in_arrival_cycle();
+      "slice_walk_result_in_arrival_cycle": test_slice_walk_result_in_arrival_cycle();
+      "l1_drain_in_arrival_cycle":          test_l1_drain_in_arrival_cycle();
+      "ring_resend_same_page":              test_ring_resend_same_page();
+      "ring_bound_all_cores":               test_ring_bound_all_cores();
+      "ring_gpa_fence":                     test_ring_gpa_fence();
+      "ring_l2_hit_during_fences":          test_ring_l2_hit_during_fences();
+      "ring_freed_table_page":              test_ring_freed_table_page();
+      "ring_admission_order":               test_ring_admission_order();
+      "ring_fence_at_last_pte":             test_ring_fence_at_last_pte();
+      "ring_global_asid_fence":             test_ring_global_asid_fence();
+      "ring_axi_stall_fence":               test_ring_axi_stall_fence();
+      "ring_hit_every_cycle_fences":        test_ring_hit_every_cycle_fences();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

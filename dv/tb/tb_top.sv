@@ -114,14 +114,23 @@ module tb_top
   logic                    s_apb_pslverr;
   logic                    fault_irq;
 
-  // register port idle
-  assign s_apb_psel    = 1'b0;
-  assign s_apb_penable = 1'b0;
-  assign s_apb_pwrite  = 1'b0;
-  assign s_apb_paddr   = '0;
-  assign s_apb_pwdata  = '0;
-  assign s_apb_pstrb   = '0;
-  assign s_apb_pprot   = '0;
+  // ---------------------------------------------------------------------------
+  // Register port master
+  // ---------------------------------------------------------------------------
+  sst_tb_apb_port u_apb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (s_apb_psel),
+    .penable(s_apb_penable),
+    .pwrite (s_apb_pwrite),
+    .paddr  (s_apb_paddr),
+    .pwdata (s_apb_pwdata),
+    .pstrb  (s_apb_pstrb),
+    .pprot  (s_apb_pprot),
+    .prdata (s_apb_prdata),
+    .pready (s_apb_pready),
+    .pslverr(s_apb_pslverr)
+  );
 
   // ---------------------------------------------------------------------------
   // Block under test

@@ -4,20 +4,19 @@
 
 TOP_TB_F   := dv/tb/tb.f
 TOP_LIST   := dv/tests/cases/top_tests.txt
-TOP_BUILDS := default small slices3
+TOP_BUILDS := $(BUILDS)
 
 # The C++ of a full build takes far longer to compile at -O1 than the tests
 # take to run, so the top level is compiled at -O0.
-TOP_SIM_FLAGS := $(SIM_FLAGS) -CFLAGS -O0
+TOP_SIM_FLAGS := $(SIM_FLAGS) -CFLAGS -O0 -CFLAGS -I$(abspath sw)
 
-TOP_PARAMS_default := -GN_CORES=16 -GN_SLICES=4 -GN_WALKERS=8
-TOP_PARAMS_small   := -GN_CORES=4 -GN_SLICES=1 -GN_WALKERS=2
-TOP_PARAMS_slices3 := -GN_CORES=16 -GN_SLICES=3 -GN_WALKERS=8
 
-TOP_SOURCES := $(shell cat $(RTL_F) $(wildcard $(CHECKERS_F)) $(TOP_TB_F) 2>/dev/null) $(TOP_TB_F) $(RTL_F)
+TOP_SOURCES := $(filter-out +%,$(shell cat $(RTL_F) $(wildcard $(CHECKERS_F)) $(TOP_TB_F) 2>/dev/null)) $(TOP_TB_F) $(RTL_F) \
+               $(wildcard dv/tb/*.svh) sw/sst_regs.h
 TOP_FILES_F := -f $(RTL_F) $(addprefix -f ,$(wildcard $(CHECKERS_F))) -f $(TOP_TB_F)
 
-# one check per test and build, named top-<build>-<test>
+# one check per test and build, named top-<build>-<test>; the test's seed
+# also seeds the random initial state of the design
 TOP_RUNS := $(shell awk '!/^\#/ && NF >= 3 { for (i = 3; i <= NF; i++) print "top-" $$i "-" $$1 }' $(TOP_LIST))
 top_seed  = $(shell awk '$$1 == "$(1)" { print $$2 }' $(TOP_LIST))
 
@@ -31,13 +30,13 @@ TOP_CHECKS += $(TOP_RUNS)
 define TOP_BUILD_RULES
 $(BUILD)/top-$(1)/sim: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top-$(1)
-	$(VERILATOR) $(TOP_SIM_FLAGS) $(TOP_PARAMS_$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
+	$(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
 	  --top-module tb_top -o sim > $(BUILD)/top-$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
 
 top-$(1)-%: $(BUILD)/top-$(1)/sim
 	@rm -f $(BUILD)/pass/$$@
-	@$(BUILD)/top-$(1)/sim $(RUN_FLAGS) +TEST=$$* +SEED=$$(call top_seed,$$*) > $(BUILD)/top-$(1)/$$*.log 2>&1; \
+	@$(BUILD)/top-$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(call top_seed,$$*) +TEST=$$* +SEED=$$(call top_seed,$$*) > $(BUILD)/top-$(1)/$$*.log 2>&1; \
 	  status=$$$$?; grep -E "^(ERROR|MEASURE|RESULT|STATS)" $(BUILD)/top-$(1)/$$*.log | head -40 | sed 's/^/[$$@] /'; \
 	  test $$$$status -eq 0 && grep -q "RESULT: PASS $$*" $(BUILD)/top-$(1)/$$*.log
 	@$$(PASS)

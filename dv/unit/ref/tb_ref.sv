@@ -693,6 +693,80 @@ module tb_ref;
   endtask
 
   // ---------------------------------------------------------------------------
+  // OS edits
+  // ---------------------------------------------------------------------------
+  task automatic test_os_edits();
+    sst_pt_mapping mapping;
+    sst_pt_mapping sibling;
+    sst_ref_result earlier;
+    sst_ref_result later;
+    sst_ppn_t      table_page;
+    sst_ppn_t      table_gppn;
+    sst_ppn_t      old_page;
+    sst_pa_t       old_base;
+    sst_ppn_t      new_ppn;
+    sst_ppn_t      first_ppn;
+    bit            old_read;
+
+    // journal
+    mapping   = builder.map_random(host39, LEVEL_4K, FLAGS_RWX_AD);
+    first_ppn = mapping.ppn;
+    mem.journal.delete();
+    mem.journal_on = 1'b1;
+    builder.remap(host39, mapping.va, LEVEL_4K, 44'h0_0123_4567);
+    mem.journal_on = 1'b0;
+    builder.remap(host39, mapping.va, LEVEL_4K, 44'h0_0123_4568);
+    expect_true("journal holds exactly the write made while on", mem.journal.size() == 1,
+                $sformatf("%0d entries", mem.journal.size()));
+    if (mem.journal.size() == 1) begin
+      expect_true("journal entry has the PTE address",
+                  mem.journal[0].addr == builder.pte_addr(host39, mapping.va, LEVEL_4K, 1'b0));
+      expect_true("journal entry has the new value", sst_pte_ppn(mem.journal[0].new_value) == 44'h0_0123_4567);
+      expect_true("journal entry has the old value", sst_pte_ppn(mem.journal[0].old_value) == first_ppn);
+    end
+    mem.journal.delete();
+
+    // unlinked leaf table
+    mapping    = builder.map_random(host48, LEVEL_4K, FLAGS_RWX_AD);
+    earlier     = run(host48, mapping.va, s_load);
+    table_page = builder.table_of(host48, mapping.va, LEVEL_4K);
+    expect_true("table_of names the page of the leaf entry",
+                table_page == sst_ppn_t'(builder.pte_addr(host48, mapping.va, LEVEL_4K, 1'b0) >> 12));
+    expect_true("unlink_table returns the leaf table", builder.unlink_table(host48, mapping.va, LEVEL_4K) ==
+                table_page);
+    later = run(host48, mapping.va, s_load);
+    expect_fault("unlinked table gives a page fault", later, FAULT_PAGE);
+    expect_true("unlinked mapping is forgotten", builder.find_mapping(host48, mapping.va) == null);
+    expect_true("unlinked table is not read", later.reads.size() == 3);
+    expect_ok("mapping before the unlink", earlier, mapping.ppn, LEVEL_4K);
+
+    // guest table page moved in the G stage
+    mapping    = builder.map_guest(guest39, builder.random_va(guest39, LEVEL_4K), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K,
+                                   FLAGS_URWX_AD, 1);
+    sibling    = builder.map_guest(guest39, mapping.va ^ 64'h1000, LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, FLAGS_URWX_AD,
+                                   1);
+    earlier     = run(guest39, mapping.va, s_load);
+    table_gppn = builder.table_of(guest39, mapping.va, LEVEL_4K);
+    old_page   = builder.move_guest_table(vm39, table_gppn);
+    old_base   = sst_pa_t'(old_page) << 12;
+    expect_true("moved table was backed by the old page", old_page != '0 && vm39.backing[table_gppn] != old_page);
+    later = run(guest39, mapping.va, s_load);
+    expect_true("moved table translates the same", later.same_outcome(earlier), later.sprint());
+    old_read = 1'b0;
+    foreach (later.reads[i]) if (later.reads[i][55:12] == old_base[55:12]) old_read = 1'b1;
+    expect_true("moved table is read at its new page", !old_read);
+
+    // an edit in the moved copy shows, the old page is left alone
+    new_ppn   = builder.read_pte(vm39.g_space, sst_word_t'(sibling.ppn) << 12, LEVEL_4K) >> 10;
+    first_ppn = mapping.ppn;
+    builder.remap(guest39, mapping.va, LEVEL_4K, sibling.ppn);
+    later = run(guest39, mapping.va, s_load);
+    expect_ok("edit of the moved table", later, new_ppn, LEVEL_4K);
+    expect_true("old table page keeps the old entry",
+                sst_pte_ppn(mem.read(old_base + sst_pa_t'(((mapping.va >> 12) & 64'h1ff) * 8))) == first_ppn);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -723,6 +797,7 @@ module tb_ref;
     test_two_stage();
     test_check_access();
     test_random();
+    test_os_edits();
 
     $display("%0d checks, %0d failures", checks, errors);
     if (errors != 0) $fatal(1, "RESULT: FAIL ref");

@@ -1,0 +1,1253 @@
+// =============================================================================
+// sst_tb_ring_tests.svh : shootdown fabric tests and OS model
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Fence helpers
+// ---------------------------------------------------------------------------
+localparam int unsigned ADDRESS_BOUND = 64;
+localparam int unsigned CONTEXT_BOUND = 300;
+
+function automatic sst_fence_t make_fence(sst_fence_kind_e kind, sst_pt_space space, sst_word_t addr = '0);
+  sst_fence_t fence;
+  fence      = '0;
+  fence.kind = kind;
+  fence.addr = addr;
+  if (space != null) begin
+    fence.asid = space.asid;
+    if (space.kind != SPACE_HOST) begin
+      fence.virt = 1'b1;
+      fence.vmid = space.vm.vmid;
+    end
+  end
+  return fence;
+endfunction
+
+function automatic int unsigned bound_of(sst_fence_kind_e kind);
+  return kind == FENCE_VS_ASID ? CONTEXT_BOUND : ADDRESS_BOUND;
+endfunction
+
+// Wakes just after a falling edge, once the cycle count has moved
+task automatic settle(int unsigned cycles = 1);
+  repeat (cycles) @(negedge clk);
+  #1;
+endtask
+
+task automatic wait_fences(int unsigned limit = 3000);
+  int unsigned waited;
+  waited = 0;
+  while (!env.fences_idle() && waited < limit) begin
+    tick();
+    waited++;
+  end
+  if (!env.fences_idle()) env.error($sformatf("fences still in flight after %0d cycles", limit));
+endtask
+
+// Acknowledgment latency of every logged fence from a given index on
+function automatic int worst_fence_latency(int unsigned first, output int count);
+  int worst;
+  worst = 0;
+  count = 0;
+  for (int i = first; i < env.fence_log.size(); i++) begin
+    if (env.fence_log[i].ack_cycle < 0) continue;
+    count++;
+    if (env.fence_log[i].ack_cycle - env.fence_log[i].request_cycle > worst)
+      worst = int'(env.fence_log[i].ack_cycle - env.fence_log[i].request_cycle);
+  end
+  return worst;
+endfunction
+
+function automatic void check_fence_bound(string label, int unsigned first, int unsigned limit);
+  int worst;
+  int count;
+  worst = worst_fence_latency(first, count);
+  $display("MEASURE make test: %s, worst acknowledgment %0d cycles from the request over %0d fences (limit %0d)",
+           label, worst, count, limit);
+  if (count == 0) env.error($sformatf("%s: no fence was acknowledged", label));
+  if (worst > int'(limit)) env.error($sformatf("%s: acknowledgment after %0d cycles, limit %0d", label, worst, limit));
+endfunction
+
+// ---------------------------------------------------------------------------
+// Stimulus helpers
+// ---------------------------------------------------------------------------
+function automatic sst_lookup_req_t load_of(sst_pt_space space, sst_word_t va);
+  return make_req(va, make_attr(ACCESS_LOAD, PRIV_S), space.ctx());
+endfunction
+
+// Every data port loads the page, and the instruction ports fetch it
+function automatic void touch_all(sst_pt_space space, sst_word_t va, longint not_before = 0, bit fetch = 1'b0,
+                                  int unsigned first_core = 0);
+  for (int core = first_core; core < N_CORES; core++) begin
+    env.push(core, PORT_DATA, load_of(space, va + sst_word_t'(8 * core)), not_before);
+    if (fetch) env.push(core, PORT_INST, make_req(va + sst_word_t'(4 * core), make_attr(ACCESS_FETCH, PRIV_S),
+                                                  space.ctx()), not_before);
+  end
+endfunction
+
+function automatic sst_ppn_t leaf_table_page(sst_pt_space space, sst_word_t va, sst_level_e level);
+  return sst_ppn_t'(builder.pte_addr(space, va, level, 1'b0) >> PAGE_SHIFT);
+endfunction
+
+// Remaps a first-stage leaf to a fresh page and queues the covering fence
+function automatic void remap_and_fence(int unsigned core, sst_pt_space space, sst_pt_mapping mapping,
+                                        sst_fence_kind_e kind = FENCE_VS_VA_ASID);
+  env.os_begin();
+  builder.remap(space, mapping.va, mapping.level, builder.random_ppn(mapping.level));
+  void'(env.os_fence(core, make_fence(kind, space, mapping.va)));
+endfunction
+
+// ---------------------------------------------------------------------------
+// OS and hypervisor model
+// ---------------------------------------------------------------------------
+// Edits a page of a traffic space under traffic and fences it the way a
+// RISC-V OS must: the edit first, then a fence that covers it, and the old
+// PTE is dead only after the acknowledgment.
+int unsigned os_edits_by_kind[string];
+int unsigned os_fences_by_kind[sst_fence_kind_e];
+
+function automatic sst_fence_kind_e pick_kind(sst_fence_kind_e choices[$]);
+  return choices[$urandom_range(choices.size() - 1)];
+endfunction
+
+function automatic void os_count(string what, sst_fence_t fence);
+  if (!os_edits_by_kind.exists(what)) os_edits_by_kind[what] = 0;
+  os_edits_by_kind[what]++;
+  if (!os_fences_by_kind.exists(fence.kind)) os_fences_by_kind[fence.kind] = 0;
+  os_fences_by_kind[fence.kind]++;
+endfunction
+
+// First-stage leaf edit: remap, unmap, permission change or A/D clear
+function automatic bit os_edit_leaf(int unsigned core, sst_pt_space space);
+  sst_pt_mapping   mapping;
+  sst_fence_kind_e kind;
+  sst_fence_t      fence;
+  string           what;
+  bit [7:0]        flags;
+  if (space.mappings.size() == 0) return 1'b0;
+  mapping = space.mappings[$urandom_range(space.mappings.size() - 1)];
+  flags   = mapping.flags;
+
+  env.os_begin();
+  case ($urandom_range(3))
+    0: begin
+      what = "remap";
+      if (space.kind == SPACE_HOST) builder.remap(space, mapping.va, mapping.level, builder.random_ppn(mapping.level));
+      else builder.set_flags(space, mapping.va, mapping.level, flags ^ FLAG_X);
+    end
+    1: begin
+      what = "unmap";
+      builder.unmap(space, mapping.va, mapping.level);
+    end
+    2: begin
+      what = "permission";
+      builder.set_flags(space, mapping.va, mapping.level, random_flags(1'b0) | (flags & FLAG_G));
+    end
+    default: begin
+      what = "ad_clear";
+      builder.set_flags(space, mapping.va, mapping.level, flags & ~(FLAG_A | FLAG_D));
+    end
+  endcase
+
+  // A fresh page keeps the space from running dry
+  if ($urandom_range(1) == 0) void'(builder.map_random(space, $urandom_range(3) == 0 ? LEVEL_2M : LEVEL_4K,
+                                                      random_flags(1'b1)));
+
+  if (flags & FLAG_G) kind = pick_kind('{FENCE_VS_VA, FENCE_VS_VA, FENCE_VS_VA, FENCE_VS_ALL});
+  else kind = pick_kind('{FENCE_VS_VA_ASID, FENCE_VS_VA_ASID, FENCE_VS_VA_ASID, FENCE_VS_VA, FENCE_VS_VA,
+                          FENCE_VS_ASID, FENCE_VS_ALL});
+  fence = make_fence(kind, space, mapping.va + offset_in(mapping));
+  void'(env.os_fence(core, fence));
+  os_count(what, fence);
+  return 1'b1;
+endfunction
+
+// A leaf table page is cut out, fenced without an address because non-leaf
+// entries may be cached, and reused as data after the acknowledgment.
+function automatic bit os_free_table(int unsigned core, sst_pt_space space);
+  sst_pt_mapping   mapping;
+  sst_ppn_t        page;
+  sst_fence_t      fence;
+  bit              global;
+  sst_word_t       region;
+  mapping = null;
+  foreach (space.mappings[m]) if (space.mappings[m].level == LEVEL_4K && $urandom_range(3) == 0) mapping = space.mappings[m];
+  if (mapping == null) return 1'b0;
+  region = mapping.va & ~(sst_page_bytes(LEVEL_2M) - 1);
+  global = 1'b0;
+  foreach (space.mappings[m]) if (space.mappings[m].overlaps(region, LEVEL_2M) && (space.mappings[m].flags & FLAG_G))
+    global = 1'b1;
+
+  env.os_begin();
+  page = builder.unlink_table(space, mapping.va, LEVEL_4K);
+  if (page == '0) begin
+    env.os_end();
+    return 1'b0;
+  end
+  if (space.kind == SPACE_HOST) env.os_free(page);
+  fence = make_fence(global ? FENCE_VS_ALL : pick_kind('{FENCE_VS_ASID, FENCE_VS_ALL}), space);
+  void'(env.os_fence(core, fence));
+  os_count("free_table", fence);
+  return 1'b1;
+endfunction
+
+// G-stage edit of a guest data page: remap or permission change
+function automatic bit os_edit_g_leaf(int unsigned core, sst_pt_vm vm);
+  sst_pt_mapping candidates[$];
+  sst_pt_mapping mapping;
+  sst_fence_t    fence;
+  string         what;
+  foreach (vm.g_space.mappings[m]) if (!vm.g_space.mappings[m].table_page) candidates.push_back(vm.g_space.mappings[m]);
+  if (candidates.size() == 0) return 1'b0;
+  mapping = candidates[$urandom_range(candidates.size() - 1)];
+
+  env.os_begin();
+  if ($urandom_range(1) == 0) begin
+    what = "g_remap";
+    builder.remap(vm.g_space, mapping.va, mapping.level, builder.random_ppn(mapping.level));
+  end else begin
+    what = "g_permission";
+    builder.set_flags(vm.g_space, mapping.va, mapping.level, $urandom_range(1) ? FLAGS_URW_AD : FLAGS_URWX_AD);
+  end
+  fence = make_fence(pick_kind('{FENCE_G_GPA, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL}), vm.g_space,
+                     mapping.va + offset_in(mapping));
+  fence.all_vmids = ($urandom_range(4) == 0);
+  void'(env.os_fence(core, fence));
+  os_count(what, fence);
+  return 1'b1;
+endfunction
+
+// The hypervisor moves a guest page-table page to another host page and
+// frees the old one.
+function automatic bit os_move_guest_table(int unsigned core, sst_pt_space space);
+  sst_pt_mapping mapping;
+  sst_ppn_t      gppn;
+  sst_ppn_t      old_page;
+  sst_fence_t    fence;
+  if (space.kind != SPACE_GUEST || space.mode == MODE_BARE || space.vm.g_space.mode == MODE_BARE) return 1'b0;
+  if (space.mappings.size() == 0) return 1'b0;
+  mapping = space.mappings[$urandom_range(space.mappings.size() - 1)];
+  gppn    = builder.table_of(space, mapping.va, mapping.level);
+  if (gppn == '0) return 1'b0;
+
+  env.os_begin();
+  old_page = builder.move_guest_table(space.vm, gppn);
+  if ($urandom_range(1) == 0) builder.set_flags(space, mapping.va, mapping.level, mapping.flags ^ FLAG_W ^ FLAG_R);
+  env.os_free(old_page);
+  fence = make_fence(pick_kind('{FENCE_G_GPA, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL}), space.vm.g_space,
+                     sst_word_t'(gppn) << PAGE_SHIFT);
+  void'(env.os_fence(core, fence));
+  os_count("guest_table_move", fence);
+  return 1'b1;
+endfunction
+
+function automatic bit os_edit(int unsigned core);
+  sst_pt_space space;
+  int unsigned choice;
+  space  = traffic_spaces[$urandom_range(traffic_spaces.size() - 1)];
+  choice = $urandom_range(9);
+  if (space.kind == SPACE_GUEST && space.vm.g_space.mode != MODE_BARE) begin
+    if (space.mode == MODE_BARE || choice < 3) return os_edit_g_leaf(core, space.vm);
+    if (choice < 5) return os_move_guest_table(core, space);
+  end
+  if (choice == 9) return os_free_table(core, builder.leaf_space(space));
+  return os_edit_leaf(core, builder.leaf_space(space));
+endfunction
+
+// Several cores edit and fence at once, with a random gap between bursts
+task automatic os_run(int unsigned cycles, int unsigned gap_min = 60, int unsigned gap_max = 240);
+  longint stop;
+  stop = env.cycle + cycles;
+  while (env.cycle < stop) begin
+    int unsigned idle[$];
+    tick($urandom_range(gap_max, gap_min));
+    for (int core = 0; core < N_CORES; core++) if (env.fence_idle(core)) idle.push_back(core);
+    idle.shuffle();
+    for (int k = 0; k < $urandom_range(3, 1) && k < idle.size(); k++) void'(os_edit(idle[k]));
+  end
+endtask
+
+function automatic void os_report();
+  string line;
+  line = "";
+  foreach (os_edits_by_kind[what]) line = {line, $sformatf(" %s %0d", what, os_edits_by_kind[what])};
+  $display("STATS %s: os edits%s", test_name, line);
+  line = "";
+  foreach (os_fences_by_kind[kind]) line = {line, $sformatf(" %s %0d", kind.name(), os_fences_by_kind[kind])};
+  $display("STATS %s: fences%s, stale answers before the acknowledgment %0d, freed-page reads %0d", test_name,
+           line, env.stale_before_ack, env.axi.freed_reads);
+  report_fence_latency(0);
+endfunction
+
+// Worst acknowledgment latency of each fence type, checked against its bound
+function automatic void report_fence_latency(int unsigned first);
+  int    worst[sst_fence_kind_e];
+  int    count[sst_fence_kind_e];
+  string line;
+  for (int i = first; i < env.fence_log.size(); i++) begin
+    sst_fence_kind_e kind;
+    int              latency;
+    if (env.fence_log[i].ack_cycle < 0) continue;
+    kind    = env.fence_log[i].fence.kind;
+    latency = int'(env.fence_log[i].ack_cycle - env.fence_log[i].request_cycle);
+    if (!worst.exists(kind)) begin
+      worst[kind] = 0;
+      count[kind] = 0;
+    end
+    count[kind]++;
+    if (latency > worst[kind]) worst[kind] = latency;
+  end
+  line = "";
+  foreach (worst[kind]) begin
+    line = {line, $sformatf(" %s %0d/%0d", kind.name(), worst[kind], count[kind])};
+    if (worst[kind] > int'(bound_of(kind)))
+      env.error($sformatf("%s acknowledged after %0d cycles, limit %0d", kind.name(), worst[kind], bound_of(kind)));
+  end
+  $display("MEASURE make test: %s worst fence acknowledgment in cycles/fences:%s", test_name, line);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Random traffic with page-table edits
+// ---------------------------------------------------------------------------
+task automatic test_os_host();
+  build_host_spaces(6, 24);
+  traffic_spaces        = host_spaces;
+  env.axi.latency_min   = 1;
+  env.axi.latency_max   = 16;
+  env.axi.ready_percent = 80;
+  fork
+    feed_random(6000);
+    os_run(5800);
+  join
+  drain();
+  wait_fences();
+  os_report();
+  if (env.fence_acks < 20) env.error($sformatf("os_host: only %0d fences acknowledged", env.fence_acks));
+endtask
+
+task automatic test_os_nested();
+  build_guest_spaces(3, 12);
+  traffic_spaces        = guest_spaces;
+  env.axi.latency_min   = 1;
+  env.axi.latency_max   = 12;
+  env.axi.ready_percent = 80;
+  fork
+    feed_random(6000);
+    os_run(5800);
+  join
+  drain();
+  wait_fences();
+  os_report();
+  if (env.fence_acks < 20) env.error($sformatf("os_nested: only %0d fences acknowledged", env.fence_acks));
+endtask
+
+// The scoreboard must flag a stale answer. A core keeps hitting a page in
+// its L1 after the page was remapped and before the fence is queued, which
+// is legal, but the testbench here declares the old PTE dead at the write.
+// The errors are counted apart and must appear, one per hit.
+task automatic test_ring_checker_self_test();
+  sst_pt_space space;
+  longint      hits_before;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h02f1));
+  for (int round = 0; round < 4; round++) begin
+    sst_pt_mapping mapping;
+    mapping = builder.map_random(space, round % 2 ? LEVEL_2M : LEVEL_4K, FLAGS_RWX_AD);
+    env.push(0, PORT_DATA, load_of(space, mapping.va));
+    drain(2000);
+
+    env.edits_dead_at_once = 1'b1;
+    env.errors_expected    = 1'b1;
+    env.os_begin();
+    builder.remap(space, mapping.va, mapping.level, builder.random_ppn(mapping.level));
+    void'(env.os_link(0));
+    hits_before = env.hits;
+    for (int k = 0; k < 8; k++) env.push(0, PORT_DATA, load_of(space, mapping.va + sst_word_t'(8 * k)));
+    drain(2000);
+    env.errors_expected = 1'b0;
+    if (env.hits - hits_before != 8)
+      env.error($sformatf("ring_checker_self_test: %0d of 8 loads hit the warm L1", env.hits - hits_before));
+
+    env.edits_dead_at_once = 1'b0;
+    env.fence_queue[0].push_back(make_fence(FENCE_VS_VA_ASID, space, mapping.va));
+    wait_fences();
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(2000);
+  end
+  $display("MEASURE make test: ring_checker_self_test, %0d of 32 stale hits flagged with the PTE declared dead",
+           env.expected_errors);
+  if (env.expected_errors != 32)
+    env.error($sformatf("ring_checker_self_test: the scoreboard flagged %0d of 32 stale hits", env.expected_errors));
+endtask
+
+// ---------------------------------------------------------------------------
+// Counterexamples of the message and pipeline models
+// ---------------------------------------------------------------------------
+// The fence passes the L1 nodes of the probing cores at different cycles, so
+// sweeping the probe time over the window puts a miss behind the fence at
+// its L1 node while the slice still holds the stale entry. The edit comes
+// eight cycles before the fence, and probes sent in between may legally get
+// the stale answer.
+task automatic test_ring_miss_sent_behind_fence();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0301));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 4;
+  for (int offset = 0; offset <= 36; offset++) begin
+    sst_pt_mapping mapping;
+    longint        start;
+    mapping = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+    env.push(0, PORT_DATA, load_of(space, mapping.va));
+    drain(2000);
+
+    settle();
+    start = env.cycle;
+    env.os_begin();
+    builder.remap(space, mapping.va, LEVEL_4K, builder.random_ppn(LEVEL_4K));
+    void'(env.os_link(0));
+    touch_all(space, mapping.va, start + offset, 1'b0, 1);
+    settle(8);
+    env.fence_queue[0].push_back(make_fence(FENCE_VS_VA_ASID, space, mapping.va));
+    drain(2000);
+    wait_fences();
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(2000);
+  end
+endtask
+
+// A walk that hit the guest page-table cache reads its leaf slowly. The fence
+// is acknowledged and retired before the stale leaf comes back.
+task automatic test_ring_walk_result_after_retire();
+  sst_pt_vm    vm;
+  sst_pt_space space;
+  int          late;
+  vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h0311));
+  space = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0312));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 3;
+  late = 0;
+  for (int offset = 0; offset <= 24; offset += 2) begin
+    sst_pt_mapping mapping;
+    sst_pt_mapping sibling;
+    sst_pa_t       leaf_pte;
+    sst_ppn_t      slow;
+    longint        start;
+    mapping = builder.map_guest(space, builder.random_va(space, LEVEL_2M), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K,
+                                FLAGS_URWX_AD, 1);
+    sibling = builder.map_guest(space, mapping.va ^ 64'h1000, LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, FLAGS_URWX_AD, 1);
+
+    // warm the walk caches through the sibling
+    env.push(1, PORT_DATA, load_of(space, sibling.va));
+    drain(2000);
+
+    leaf_pte = builder.pte_addr(space, mapping.va, LEVEL_4K, 1'b0);
+    slow     = sst_ppn_t'(leaf_pte >> PAGE_SHIFT);
+    env.axi.slow_pages[slow] = 150;
+    settle();
+    start = env.cycle;
+    env.push(0, PORT_DATA, load_of(space, mapping.va), start);
+    settle(offset + 1);
+    env.os_begin();
+    builder.remap(space, mapping.va, LEVEL_4K, sibling.ppn);
+    void'(env.os_fence(2 % N_CORES, make_fence(FENCE_VS_VA_ASID, space, mapping.va)));
+    wait_fences();
+    drain(3000);
+    if (env.axi.read_return_cycle.exists(leaf_pte) && env.axi.read_return_cycle[leaf_pte] > env.fence_log[$].ack_cycle)
+      late++;
+    env.axi.slow_pages.delete(slow);
+    env.axi.read_return_cycle.delete();
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(2000);
+  end
+  $display("MEASURE make test: ring_walk_result_after_retire, %0d rounds with the leaf read returning after the acknowledgment",
+           late);
+  if (late == 0) env.error("ring_walk_result_after_retire: no leaf read returned after the acknowledgment");
+endtask
+
+// Waits for the exclusive read of a PTE to be accepted, and returns 0 if it
+// never comes
+task automatic wait_exclusive_read(sst_pa_t addr, output bit seen, input int unsigned limit = 2000);
+  int unsigned waited;
+  waited = 0;
+  while (!env.axi.exclusive_accept.exists(addr) && waited < limit) begin
+    tick();
+    waited++;
+  end
+  seen = env.axi.exclusive_accept.exists(addr);
+endtask
+
+// A walk setting A on a page is overtaken by an unmap and its fence. The
+// leaf table page answers 24 cycles late, so the fence is swept from the
+// exclusive read of the leaf to past its return. Every write the pool
+// issues to the PTE after the acknowledgment is an error, since no request
+// for the page follows until the check is over.
+task automatic test_ring_ad_write_after_ack();
+  sst_pt_space space;
+  int          marked;
+  space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0321));
+  env.axi.latency_min = 3;
+  env.axi.latency_max = 6;
+  marked = 0;
+  for (int offset = 0; offset <= 32; offset += 2) begin
+    sst_pt_mapping mapping;
+    sst_pa_t       leaf_pte;
+    sst_ppn_t      slow;
+    bit            seen;
+    mapping  = builder.map_random(space, LEVEL_4K, FLAGS_AD_CLEAR);
+    leaf_pte = builder.pte_addr(space, mapping.va, LEVEL_4K, 1'b0);
+    slow     = sst_ppn_t'(leaf_pte >> PAGE_SHIFT);
+    env.axi.slow_pages[slow] = 24;
+    env.axi.exclusive_accept.delete();
+    env.axi.read_return_cycle.delete();
+    env.push(offset % N_CORES, PORT_DATA, make_req(mapping.va, make_attr(offset % 4 == 2 ? ACCESS_STORE : ACCESS_LOAD,
+                                                   PRIV_S), space.ctx()));
+    wait_exclusive_read(leaf_pte, seen);
+    if (!seen) env.error($sformatf("ring_ad_write_after_ack: no exclusive read of the PTE at %h", leaf_pte));
+    env.axi.read_return_cycle.delete(leaf_pte);
+
+    settle(offset + 1);
+    env.watch_edits = 1'b1;
+    env.os_begin();
+    builder.unmap(space, mapping.va, LEVEL_4K);
+    void'(env.os_fence((offset + 1) % N_CORES, make_fence(offset % 3 == 0 ? FENCE_VS_VA : FENCE_VS_VA_ASID, space,
+                                                        mapping.va)));
+    wait_fences();
+    if (!env.axi.read_return_cycle.exists(leaf_pte) || env.axi.read_return_cycle[leaf_pte] > env.fence_log[$].ack_cycle)
+      marked++;
+    drain(3000);
+    tick(100);
+    env.unwatch_edits();
+    env.axi.slow_pages.delete(slow);
+  end
+  $display("MEASURE make test: ring_ad_write_after_ack, %0d rounds acknowledged with the exclusive read still out",
+           marked);
+  if (marked == 0) env.error("ring_ad_write_after_ack: no fence was acknowledged during an exclusive read");
+endtask
+
+// Every page of a first-stage superpage is fenced by one address of it. The
+// guest case has 4 KiB G-stage pages under a 2 MiB VS leaf.
+task automatic test_ring_superpage_va_fence_other_page();
+  sst_pt_space host;
+  sst_pt_vm    vm;
+  sst_pt_space guest;
+  host  = builder.new_host_space(MODE_SV39, ASID_W'(16'h0331));
+  vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h0332));
+  guest = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0333));
+  for (int round = 0; round < 8; round++) begin
+    sst_pt_space   space;
+    sst_pt_mapping mapping;
+    sst_word_t     first;
+    sst_word_t     second;
+    space = round % 2 ? guest : host;
+    if (space == guest) mapping = builder.map_guest(guest, builder.random_va(guest, LEVEL_2M), LEVEL_2M, FLAGS_RWX_AD,
+                                                    LEVEL_4K, FLAGS_URWX_AD, 4);
+    else mapping = builder.map_random(host, LEVEL_2M, FLAGS_RWX_AD);
+    if (mapping.backed_offset.size() >= 2) begin
+      first  = mapping.va + mapping.backed_offset[0];
+      second = mapping.va + mapping.backed_offset[1];
+    end else begin
+      first  = mapping.va + 64'h3000;
+      second = mapping.va + 64'h1_5000;
+    end
+    touch_all(space, first, 0, 1'b1);
+    touch_all(space, second, 0, 1'b1);
+    drain(3000);
+
+    env.os_begin();
+    if (round % 4 < 2) builder.unmap(space, mapping.va, LEVEL_2M);
+    else builder.set_flags(space, mapping.va, LEVEL_2M, FLAGS_X_ONLY);
+    void'(env.os_fence(round % N_CORES, make_fence(round % 3 == 2 ? FENCE_VS_VA : FENCE_VS_VA_ASID, space, first)));
+    wait_fences();
+    touch_all(space, second, 0, 1'b1);
+    touch_all(space, first, 0, 1'b0);
+    drain(3000);
+  end
+endtask
+
+// The G-stage read of a guest table page is slow, and the hypervisor moves
+// that table page and fences its GPA while the read is in flight.
+task automatic test_ring_walk_cache_insert_race();
+  sst_pt_vm    vm;
+  sst_pt_space space;
+  vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h0341));
+  space = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0342));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 3;
+  for (int offset = 0; offset <= 40; offset += 2) begin
+    sst_pt_mapping mapping;
+    sst_pt_mapping other;
+    sst_ppn_t      gppn;
+    sst_ppn_t      old_page;
+    sst_pa_t       g_pte;
+    sst_ppn_t      slow;
+    longint        start;
+
+    // fresh 2 MiB region, so its leaf table page is cold everywhere
+    mapping = builder.map_guest(space, builder.random_va(space, LEVEL_2M), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K,
+                                FLAGS_URWX_AD, 1);
+    other   = builder.map_guest(space, mapping.va ^ 64'h2000, LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, FLAGS_URWX_AD, 1);
+    gppn    = builder.table_of(space, mapping.va, LEVEL_4K);
+    g_pte   = builder.pte_addr(vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT, LEVEL_4K, 1'b0);
+    slow    = sst_ppn_t'(g_pte >> PAGE_SHIFT);
+    env.axi.slow_pages[slow] = 60;
+
+    settle();
+    start = env.cycle;
+    env.push(0, PORT_DATA, load_of(space, mapping.va), start);
+    settle(offset + 1);
+    env.os_begin();
+    old_page = builder.move_guest_table(vm, gppn);
+    builder.remap(space, mapping.va, LEVEL_4K, other.ppn);
+    env.os_free(old_page);
+    void'(env.os_fence(1 % N_CORES, make_fence(FENCE_G_GPA, vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT)));
+    wait_fences();
+    drain(3000);
+    env.axi.slow_pages.delete(slow);
+    touch_all(space, mapping.va, 0, 1'b0);
+    touch_all(space, other.va, 0, 1'b0, N_CORES / 2);
+    drain(3000);
+  end
+endtask
+
+// Every core keeps loading the page while the fence runs, so some lookup
+// meets each slice in the cycles around its clear.
+task automatic test_ring_slice_done_after_clear();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0351));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 4;
+  for (int round = 0; round < 12; round++) begin
+    sst_pt_mapping mapping;
+    int unsigned   issuer;
+    mapping = builder.map_random(space, round % 3 == 0 ? LEVEL_2M : LEVEL_4K, FLAGS_RWX_AD);
+    issuer  = round % N_CORES;
+    env.push(issuer, PORT_DATA, load_of(space, mapping.va));
+    drain(2000);
+
+    remap_and_fence(issuer, space, mapping, round % 2 ? FENCE_VS_VA : FENCE_VS_VA_ASID);
+    while (!env.fences_idle()) begin
+      for (int core = 0; core < N_CORES; core++) begin
+        if (core != int'(issuer) && env.stimulus[env.port_index(core, PORT_DATA)].size() < 2)
+          env.push(core, PORT_DATA, load_of(space, mapping.va + offset_in(mapping)));
+      end
+      tick();
+    end
+    for (int c = 0; c < 20; c++) begin
+      touch_all(space, mapping.va + offset_in(mapping), 0, 1'b0);
+      tick();
+    end
+    drain(3000);
+  end
+endtask
+
+// The probing cores present their misses at staggered offsets around the
+// fence request, two cores to an offset like the ring's two nodes a stage.
+// The edit is made six cycles before the fence.
+task automatic test_l1_miss_sent_in_arrival_cycle();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0361));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 4;
+  for (int offset = 0; offset < 24; offset++) begin
+    sst_pt_mapping mapping;
+    longint        start;
+    mapping = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+    env.push(0, PORT_DATA, load_of(space, mapping.va));
+    drain(2000);
+
+    settle();
+    start = env.cycle;
+    env.os_begin();
+    builder.remap(space, mapping.va, LEVEL_4K, builder.random_ppn(LEVEL_4K));
+    void'(env.os_link(0));
+    for (int core = 1; core < N_CORES; core++) begin
+      env.push(core, PORT_DATA, load_of(space, mapping.va + 8), start + (offset + core / 2) % 24);
+      env.push(core, PORT_INST, make_req(mapping.va, make_attr(ACCESS_FETCH, PRIV_S), space.ctx()),
+               start + (offset + core / 2 + 12) % 24);
+    end
+    settle(6);
+    env.fence_queue[0].push_back(make_fence(FENCE_VS_VA_ASID, space, mapping.va));
+    drain(2000);
+    wait_fences();
+    touch_all(space, mapping.va, 0, 1'b1);
+    drain(2000);
+  end
+endtask
+
+// The leaf read of a cold walk is sampled when it is accepted and returns
+// at a fixed latency. The fence request is swept from before the miss to
+// after the leaf returns, so it reaches the slice in the cycle the walk
+// result does for some offset.
+task automatic test_slice_walk_result_in_arrival_cycle();
+  sst_pt_space space;
+  int          window_low;
+  int          window_high;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0371));
+  env.axi.latency_min = 3;
+  env.axi.latency_max = 3;
+  window_low  = 1000;
+  window_high = -1000;
+  for (int offset = 0; offset <= 40; offset++) begin
+    sst_pt_mapping mapping;
+    sst_pa_t       leaf_pte;
+    sst_ppn_t      slow;
+    longint        start;
+    longint        fence_cycle;
+    mapping  = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+    leaf_pte = builder.pte_addr(space, mapping.va, LEVEL_4K, 1'b0);
+    slow     = sst_ppn_t'(leaf_pte >> PAGE_SHIFT);
+    env.axi.slow_pages[slow] = 0;
+    env.axi.read_return_cycle.delete();
+
+    settle();
+    start = env.cycle;
+    env.push(offset % N_CORES, PORT_DATA, load_of(space, mapping.va), start);
+    settle(offset + 1);
+    fence_cycle = env.cycle;
+    remap_and_fence((offset + 3) % N_CORES, space, mapping);
+    wait_fences();
+    drain(2000);
+    if (env.axi.read_return_cycle.exists(leaf_pte)) begin
+      int relative;
+      relative = int'(env.axi.read_return_cycle[leaf_pte] - fence_cycle);
+      if (relative < window_low) window_low = relative;
+      if (relative > window_high) window_high = relative;
+    end
+    env.axi.slow_pages.delete(slow);
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(2000);
+  end
+  $display("MEASURE make test: slice_walk_result_in_arrival_cycle, leaf return from %0d to %0d cycles after the fence request",
+           window_low, window_high);
+  if (window_low > 0 || window_high < 8) env.error("slice_walk_result_in_arrival_cycle: sweep missed the window");
+endtask
+
+// An L2 hit lands in the L1 six cycles after the miss. The fence request is
+// swept over the cycles around that landing, with the edit made first so the
+// slice answers with the stale translation.
+task automatic test_l1_drain_in_arrival_cycle();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0381));
+  for (int offset = 0; offset <= 24; offset++) begin
+    sst_pt_mapping mapping;
+    longint        start;
+    mapping = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+    env.push(0, PORT_DATA, load_of(space, mapping.va));
+    drain(2000);
+
+    settle();
+    start = env.cycle;
+    env.os_begin();
+    builder.remap(space, mapping.va, LEVEL_4K, builder.random_ppn(LEVEL_4K));
+    void'(env.os_link(0));
+    touch_all(space, mapping.va, start, 1'b0, 1);
+    settle(offset + 1);
+    env.fence_queue[0].push_back(make_fence(FENCE_VS_VA_ASID, space, mapping.va));
+    wait_fences();
+    drain(2000);
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(2000);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Design review rows
+// ---------------------------------------------------------------------------
+// R3: the same page misses again from every core while the squashed walk is
+// still held, and every request still gets exactly one answer.
+task automatic test_ring_resend_same_page();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0391));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 4;
+  for (int offset = 0; offset <= 30; offset += 3) begin
+    sst_pt_mapping mapping;
+    sst_ppn_t      slow;
+    longint        start;
+    mapping = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+    slow    = leaf_table_page(space, mapping.va, LEVEL_4K);
+    env.axi.slow_pages[slow] = 40;
+    settle();
+    start = env.cycle;
+    env.push(0, PORT_DATA, load_of(space, mapping.va), start);
+    settle(offset + 1);
+    remap_and_fence(1 % N_CORES, space, mapping);
+    for (int again = 0; again < 4; again++) touch_all(space, mapping.va, env.cycle + 8 * again, 1'b0);
+    wait_fences();
+    drain(3000);
+    env.axi.slow_pages.delete(slow);
+  end
+endtask
+
+// R6: every core fences in the same cycle while all cores miss on cold pages
+// and the walkers are busy. Each round walks a fresh address space.
+task automatic test_ring_bound_all_cores();
+  sst_fence_kind_e kinds[$];
+  sst_pt_vm        vm;
+  sst_pt_space     guest;
+  vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h03a1));
+  guest = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h03a2));
+  env.axi.latency_min   = 20;
+  env.axi.latency_max   = 40;
+  env.axi.ready_percent = 100;
+  hot_percent_calm      = 0;
+  hot_percent_storm     = 0;
+  kinds = '{FENCE_VS_VA_ASID, FENCE_VS_VA, FENCE_G_GPA, FENCE_VS_ALL, FENCE_G_VMID, FENCE_G_ALL, FENCE_VS_ASID};
+  foreach (kinds[k]) begin
+    for (int round = 0; round < 2; round++) begin
+      int unsigned first;
+      int          busiest;
+      int          quietest;
+      int          walkers;
+      host_spaces.delete();
+      build_host_spaces(2, 64);
+      traffic_spaces = host_spaces;
+      busiest  = 0;
+      quietest = 1000;
+      fork
+        feed_random(300);
+        begin
+          tick(200);
+          first = env.fence_log.size();
+          foreach (env.axi.walkers_seen[w]) env.axi.walkers_seen[w] = 1'b0;
+          for (int core = 0; core < N_CORES; core++) begin
+            sst_pt_space space;
+            space = (kinds[k] >= FENCE_G_GPA) ? guest : host_spaces[core % host_spaces.size()];
+            env.fence_queue[core].push_back(make_fence(kinds[k], space, builder.random_va(space, LEVEL_4K)));
+          end
+          while (!env.fences_idle()) begin
+            if (int'(env.axi.reads_in_flight) > busiest) busiest = int'(env.axi.reads_in_flight);
+            if (int'(env.axi.reads_in_flight) < quietest) quietest = int'(env.axi.reads_in_flight);
+            tick();
+          end
+        end
+      join
+      // A walker that issued a read while the fences ran had a walk in flight
+      walkers = 0;
+      foreach (env.axi.walkers_seen[w]) if (env.axi.walkers_seen[w]) walkers++;
+      $display("MEASURE make test: walker reads in flight while the fences ran, %0d to %0d, %0d of %0d walkers reading",
+               quietest, busiest, walkers, N_WALKERS);
+      if (walkers < int'(N_WALKERS))
+        env.error($sformatf("ring_bound_all_cores: only %0d of %0d walkers read while the fences ran", walkers,
+                            N_WALKERS));
+      check_fence_bound($sformatf("all %0d cores fence %s with all cores missing", N_CORES, kinds[k].name()), first,
+                        bound_of(kinds[k]));
+      drain(20000);
+    end
+  end
+endtask
+
+// R7: GPA fence latency alone and from every core, then a G-stage move of a
+// guest page-table page fenced by its GPA.
+task automatic test_ring_gpa_fence();
+  sst_pt_vm    vm;
+  sst_pt_space space;
+  int unsigned first;
+  build_guest_spaces(2, 12);
+  vm    = builder.vms[0];
+  space = guest_spaces[0];
+  traffic_spaces      = guest_spaces;
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 10;
+
+  first = env.fence_log.size();
+  for (int round = 0; round < 8; round++) begin
+    env.fence_queue[round % N_CORES].push_back(make_fence(FENCE_G_GPA, vm.g_space, builder.random_va(vm.g_space,
+                                                                                                     LEVEL_4K)));
+    wait_fences();
+  end
+  check_fence_bound("GPA fence, one at a time", first, ADDRESS_BOUND);
+
+  first = env.fence_log.size();
+  fork
+    feed_random(300);
+    begin
+      tick(100);
+      for (int core = 0; core < N_CORES; core++)
+        env.fence_queue[core].push_back(make_fence(FENCE_G_GPA, builder.vms[core % 2].g_space,
+                                                   builder.random_va(vm.g_space, LEVEL_4K)));
+      wait_fences();
+    end
+  join
+  drain();
+  check_fence_bound("GPA fence from every core under traffic", first, ADDRESS_BOUND);
+
+  // guest table page moved in the G stage
+  for (int round = 0; round < 6; round++) begin
+    sst_pt_mapping mapping;
+    sst_ppn_t      gppn;
+    sst_ppn_t      old_page;
+    mapping = space.mappings[$urandom_range(space.mappings.size() - 1)];
+    gppn    = builder.table_of(space, mapping.va, mapping.level);
+    touch_all(space, mapping.va + offset_in(mapping), 0, 1'b0);
+    drain(3000);
+    first = env.fence_log.size();
+    env.os_begin();
+    old_page = builder.move_guest_table(vm, gppn);
+    builder.set_flags(space, mapping.va, mapping.level, (mapping.flags & ~FLAG_W) | FLAG_R);
+    env.os_free(old_page);
+    void'(env.os_fence(round % N_CORES, make_fence(FENCE_G_GPA, vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT)));
+    wait_fences();
+    check_fence_bound("GPA fence after a guest table move", first, ADDRESS_BOUND);
+    for (int core = 0; core < N_CORES; core++) begin
+      env.push(core, PORT_DATA, make_req(mapping.va + offset_in(mapping), make_attr(core % 2 ? ACCESS_STORE :
+                                         ACCESS_LOAD, PRIV_S), space.ctx()));
+    end
+    drain(3000);
+  end
+endtask
+
+// R9: L2 hits of one address space keep their 40-cycle bound while other
+// cores fence pages and ASIDs that cover none of them.
+task automatic test_ring_l2_hit_during_fences();
+  sst_pt_space   space;
+  sst_pt_space   fenced;
+  sst_pt_mapping pool[$];
+  longint        reads_before;
+  longint        stop;
+  int            worst;
+  int            over;
+  space  = builder.new_host_space(MODE_SV39, ASID_W'(16'h03b1));
+  fenced = builder.new_host_space(MODE_SV39, ASID_W'(16'h03b2));
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 4;
+  for (int p = 0; p < 256; p++) begin
+    pool.push_back(builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD));
+    env.push(0, PORT_DATA, load_of(space, pool[p].va));
+  end
+  for (int p = 0; p < 16; p++) void'(builder.map_random(fenced, LEVEL_4K, FLAGS_RWX_AD));
+  drain(20000);
+
+  env.latency_clear();
+  reads_before = env.axi.reads;
+  stop         = env.cycle + 3000;
+  while (env.cycle < stop) begin
+    for (int core = 0; core < N_CORES; core++) begin
+      if (env.fence_idle(core) && core < 4) begin
+        sst_fence_kind_e kind;
+        kind = pick_kind('{FENCE_VS_VA_ASID, FENCE_VS_VA, FENCE_VS_ASID});
+        env.fence_queue[core].push_back(make_fence(kind, fenced, fenced.mappings[$urandom_range(15)].va));
+      end
+      for (int port = 0; port < 2; port++) begin
+        if ($urandom_range(99) < 10 && env.stimulus[env.port_index(core, port)].size() == 0) begin
+          sst_pt_mapping mapping;
+          mapping = pool[$urandom_range(pool.size() - 1)];
+          env.push(core, port, make_req(mapping.va + 64'h10, make_attr(port == PORT_INST ? ACCESS_FETCH : ACCESS_LOAD,
+                                                                      PRIV_S), space.ctx()));
+        end
+      end
+    end
+    tick();
+  end
+  drain();
+  wait_fences();
+  worst = max_of(env.latency_holding);
+  over  = 0;
+  foreach (env.latency_general[i]) if (env.latency_general[i] > 40 * (env.latency_general_ahead[i] + 1)) over++;
+  histogram("l2 hit latency during uncovered fences, miss holding its credit", env.latency_holding);
+  $display("MEASURE make test: l2 hit worst case during address and ASID fences %0d cycles (%0d samples, %0d fences, limit 40)",
+           worst, env.latency_holding.size(), env.fence_acks);
+  $display("MEASURE make test: l2 hit during fences, general case %0d of %0d samples above 40 x (earlier misses + 1)",
+           over, env.latency_general.size());
+  if (env.latency_holding.size() + env.latency_general.size() < 200)
+    env.error("ring_l2_hit_during_fences: too few L2 hit samples");
+  if (env.axi.reads != reads_before) env.error("ring_l2_hit_during_fences: the L2 hits read memory");
+  if (worst > 40) env.error($sformatf("ring_l2_hit_during_fences: L2 hit took %0d cycles, limit 40", worst));
+  if (over != 0) env.error("ring_l2_hit_during_fences: an L2 hit exceeded the general bound");
+endtask
+
+// S1: a leaf table page is cut out while a walk that sets A in it has its
+// exclusive read out, fenced by ASID and refilled with junk after the
+// acknowledgment. The fence is swept from the exclusive read to past its
+// return, and a second page in the same table is walked alongside.
+task automatic test_ring_freed_table_page();
+  sst_pt_space space;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h03c1));
+  env.axi.latency_min = 3;
+  env.axi.latency_max = 6;
+  for (int offset = 0; offset <= 32; offset += 2) begin
+    sst_pt_mapping mapping;
+    sst_pa_t       leaf_pte;
+    sst_ppn_t      page;
+    bit            seen;
+    mapping  = builder.map_random(space, LEVEL_4K, FLAGS_AD_CLEAR);
+    void'(builder.map(space, mapping.va ^ 64'h1000, builder.random_ppn(LEVEL_4K), LEVEL_4K, FLAGS_AD_CLEAR));
+    leaf_pte = builder.pte_addr(space, mapping.va, LEVEL_4K, 1'b0);
+    page     = sst_ppn_t'(leaf_pte >> PAGE_SHIFT);
+    env.axi.slow_pages[page] = 24;
+    env.axi.exclusive_accept.delete();
+    env.push(offset % N_CORES, PORT_DATA, make_req(mapping.va, make_attr(offset % 4 == 2 ? ACCESS_STORE : ACCESS_LOAD,
+                                                   PRIV_S), space.ctx()));
+    env.push((offset + 2) % N_CORES, PORT_DATA, load_of(space, mapping.va ^ 64'h1000));
+    wait_exclusive_read(leaf_pte, seen);
+    if (!seen) env.error($sformatf("ring_freed_table_page: no exclusive read of the PTE at %h", leaf_pte));
+
+    settle(offset + 1);
+    env.os_begin();
+    void'(builder.unlink_table(space, mapping.va, LEVEL_4K));
+    env.os_free(page);
+    void'(env.os_fence(offset % N_CORES, make_fence(offset % 4 == 0 ? FENCE_VS_ALL : FENCE_VS_ASID, space)));
+    wait_fences();
+    drain(3000);
+    env.axi.slow_pages.delete(page);
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(3000);
+  end
+  $display("MEASURE make test: ring_freed_table_page, %0d reads of freed pages after the acknowledgment",
+           env.axi.freed_reads);
+endtask
+
+// S6: every core fences again as soon as its fence is acknowledged. A fence
+// requested later must never be admitted a wave ahead of a waiting one.
+task automatic test_ring_admission_order();
+  sst_pt_space space;
+  int unsigned first;
+  int          overtakes;
+  longint      stop;
+  space = builder.new_host_space(MODE_SV39, ASID_W'(16'h03d1));
+  first = env.fence_log.size();
+  for (int core = 0; core < N_CORES; core++)
+    env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, space, builder.random_va(space, LEVEL_4K)));
+  stop = env.cycle + 1500;
+  while (env.cycle < stop) begin
+    for (int core = 0; core < N_CORES; core++) begin
+      if (env.fence_idle(core))
+        env.fence_queue[core].push_back(make_fence(core % 2 ? FENCE_VS_VA : FENCE_VS_VA_ASID, space,
+                                                   builder.random_va(space, LEVEL_4K)));
+    end
+    tick();
+  end
+  wait_fences();
+  check_fence_bound("every core fencing back to back", first, ADDRESS_BOUND);
+
+  overtakes = 0;
+  for (int a = first; a < env.fence_log.size(); a++) begin
+    for (int b = first; b < env.fence_log.size(); b++) begin
+      if (env.fence_log[b].request_cycle > env.fence_log[a].request_cycle &&
+          env.fence_log[b].ack_cycle + 6 < env.fence_log[a].ack_cycle) overtakes++;
+    end
+  end
+  $display("MEASURE make test: ring_admission_order, %0d fences, %0d acknowledged half a wave ahead of an earlier request",
+           env.fence_log.size() - first, overtakes);
+  if (overtakes != 0) env.error($sformatf("ring_admission_order: %0d later fences overtook a waiting one", overtakes));
+endtask
+
+// ---------------------------------------------------------------------------
+// Corner cases
+// ---------------------------------------------------------------------------
+// A G-stage leaf remap is fenced by GPA while a nested walk reads that leaf
+// as its last PTE. The fence request is swept over 180 cycles from the miss,
+// longer than a cold nested walk, and the AXI model reports where the last
+// read landed against it.
+task automatic test_ring_fence_at_last_pte();
+  sst_pt_vm    vm;
+  sst_pt_space space;
+  int          window_low;
+  int          window_high;
+  vm    = builder.new_vm(MODE_SV48, VMID_W'(14'h03e1));
+  space = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h03e2));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 2;
+  window_low  = 1000;
+  window_high = -1000;
+  for (int offset = 0; offset < 180; offset += 3) begin
+    sst_pt_mapping mapping;
+    sst_pt_mapping g_leaf;
+    sst_ref_result walk;
+    sst_pa_t       last_read;
+    sst_ppn_t      slow;
+    sst_word_t     gpa;
+    longint        fence_cycle;
+    mapping = builder.map_guest(space, builder.random_va(space, LEVEL_4K), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K,
+                                FLAGS_URWX_AD, 1);
+    gpa     = sst_word_t'(mapping.ppn) << PAGE_SHIFT;
+    g_leaf  = builder.find_mapping(vm.g_space, gpa);
+    walk    = expect_now(load_of(space, mapping.va));
+    last_read = walk.reads[$];
+    slow      = sst_ppn_t'(last_read >> PAGE_SHIFT);
+    env.axi.slow_pages[slow] = 0;
+    env.axi.read_return_cycle.delete();
+
+    settle();
+    env.push(offset % N_CORES, PORT_DATA, load_of(space, mapping.va), env.cycle);
+    settle(offset + 1);
+    fence_cycle = env.cycle;
+    env.os_begin();
+    builder.remap(vm.g_space, g_leaf.va, g_leaf.level, builder.random_ppn(g_leaf.level));
+    void'(env.os_fence((offset + 5) % N_CORES, make_fence(FENCE_G_GPA, vm.g_space, gpa)));
+    wait_fences();
+    drain(3000);
+    if (env.axi.read_return_cycle.exists(last_read)) begin
+      int relative;
+      relative = int'(env.axi.read_return_cycle[last_read] - fence_cycle);
+      if (relative < window_low) window_low = relative;
+      if (relative > window_high) window_high = relative;
+    end
+    env.axi.slow_pages.delete(slow);
+    touch_all(space, mapping.va, 0, 1'b0);
+    drain(3000);
+  end
+  $display("MEASURE make test: ring_fence_at_last_pte, last PTE returned from %0d to %0d cycles after the fence request",
+           window_low, window_high);
+  if (window_low > 0 || window_high < 20) env.error("ring_fence_at_last_pte: sweep missed the window");
+endtask
+
+// Global pages survive an ASID fence in the L1s and the slices, while the
+// non-global pages of the ASID are remapped and must be walked again.
+task automatic test_ring_global_asid_fence();
+  sst_pt_space   space;
+  sst_pt_mapping global_pages[$];
+  sst_pt_mapping local_pages[$];
+  longint        reads_before;
+  longint        hits_before [N_PORTS];
+  int unsigned   warm_cores;
+  space      = builder.new_host_space(MODE_SV39, ASID_W'(16'h03f1));
+  warm_cores = N_CORES / 2;
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 5;
+  for (int p = 0; p < 6; p++) begin
+    global_pages.push_back(builder.map_random(space, p % 3 == 2 ? LEVEL_2M : LEVEL_4K, FLAGS_RWX_AD | FLAG_G));
+    local_pages.push_back(builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD));
+  end
+  for (int core = 0; core < int'(warm_cores); core++) begin
+    foreach (global_pages[p]) env.push(core, PORT_DATA, load_of(space, global_pages[p].va));
+    foreach (local_pages[p]) env.push(core, PORT_DATA, load_of(space, local_pages[p].va));
+  end
+  drain(4000);
+
+  env.os_begin();
+  foreach (local_pages[p]) builder.remap(space, local_pages[p].va, LEVEL_4K, builder.random_ppn(LEVEL_4K));
+  void'(env.os_fence(N_CORES - 1, make_fence(FENCE_VS_ASID, space)));
+  wait_fences();
+
+  // L1: the warm cores still hit every global page
+  reads_before = env.axi.reads;
+  hits_before  = env.hits_by_port;
+  for (int core = 0; core < int'(warm_cores); core++)
+    foreach (global_pages[p]) env.push(core, PORT_DATA, load_of(space, global_pages[p].va + 64'h20));
+  drain(2000);
+  for (int core = 0; core < int'(warm_cores); core++) begin
+    int index;
+    index = env.port_index(core, PORT_DATA);
+    if (env.hits_by_port[index] - hits_before[index] != global_pages.size())
+      env.error($sformatf("ring_global_asid_fence: core %0d hit %0d of %0d global pages in its L1 after the ASID fence",
+                          core, env.hits_by_port[index] - hits_before[index], global_pages.size()));
+  end
+
+  // L2: cold cores find the global pages in the slices
+  env.latency_clear();
+  for (int core = warm_cores; core < N_CORES; core++) begin
+    foreach (global_pages[p]) begin
+      env.push(core, PORT_DATA, load_of(space, global_pages[p].va + 64'h40));
+      drain(400);
+    end
+  end
+  $display("MEASURE make test: ring_global_asid_fence, L2 hits of global pages after the ASID fence, worst %0d cycles over %0d",
+           max_of(env.latency_holding), env.latency_holding.size());
+  if (env.axi.reads != reads_before) env.error("ring_global_asid_fence: a global page was walked after the ASID fence");
+  if (max_of(env.latency_holding) > 40) env.error("ring_global_asid_fence: a global L2 hit took over 40 cycles");
+
+  // the remapped pages are walked again everywhere
+  foreach (local_pages[p]) touch_all(space, local_pages[p].va, 0, 1'b0);
+  drain(4000);
+endtask
+
+// Walks stall at a memory port that takes nothing and returns nothing, and
+// an address fence must still be acknowledged within the bound.
+task automatic test_ring_axi_stall_fence();
+  sst_pt_space   space;
+  sst_pt_mapping pages[$];
+  int unsigned   first;
+  space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0401));
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 6;
+  for (int round = 0; round < 3; round++) begin
+    pages.delete();
+    for (int p = 0; p < 2 * N_WALKERS; p++) pages.push_back(builder.map_random(space, LEVEL_4K, FLAGS_AD_CLEAR));
+    env.axi.stall = 1'b1;
+    foreach (pages[p]) env.push(p % N_CORES, PORT_DATA, make_req(pages[p].va, make_attr(p % 4 == 1 ? ACCESS_STORE :
+                                                                                      ACCESS_LOAD, PRIV_S), space.ctx()));
+    tick(100);
+    first = env.fence_log.size();
+    env.os_begin();
+    builder.remap(space, pages[0].va, LEVEL_4K, builder.random_ppn(LEVEL_4K));
+    builder.unmap(space, pages[1].va, LEVEL_4K);
+    void'(env.os_fence(round % N_CORES, make_fence(round == 1 ? FENCE_VS_VA : FENCE_VS_VA_ASID, space, pages[0].va)));
+    void'(env.os_fence((round + 1) % N_CORES, make_fence(FENCE_VS_VA_ASID, space, pages[1].va)));
+    repeat (ADDRESS_BOUND + 8) tick();
+    if (!env.fences_idle()) env.error("ring_axi_stall_fence: fence not acknowledged while memory is stalled");
+    check_fence_bound("address fence with every memory channel stalled", first, ADDRESS_BOUND);
+    env.axi.stall = 1'b0;
+    wait_fences();
+    drain(4000);
+    touch_all(space, pages[0].va, 0, 1'b0);
+    touch_all(space, pages[1].va, 0, 1'b0);
+    drain(4000);
+  end
+endtask
+
+// Every port hits its warm pages every cycle while other pages, another
+// ASID and a VM are fenced around them.
+task automatic test_ring_hit_every_cycle_fences();
+  sst_pt_space   space;
+  sst_pt_space   fenced;
+  sst_pt_vm      vm;
+  sst_pt_mapping hot[$];
+  longint        accepted_at_start [N_PORTS];
+  longint        hits_at_start [N_PORTS];
+  int            fewest;
+  int unsigned   cycles;
+  space  = builder.new_host_space(MODE_SV39, ASID_W'(16'h0411));
+  fenced = builder.new_host_space(MODE_SV39, ASID_W'(16'h0412));
+  vm     = builder.new_vm(MODE_SV39, VMID_W'(14'h0413));
+  for (int p = 0; p < 12; p++) hot.push_back(builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD));
+  for (int p = 0; p < 8; p++) void'(builder.map_random(fenced, LEVEL_4K, FLAGS_RWX_AD));
+  for (int core = 0; core < N_CORES; core++) begin
+    foreach (hot[h]) begin
+      env.push(core, PORT_DATA, load_of(space, hot[h].va));
+      env.push(core, PORT_INST, make_req(hot[h].va, make_attr(ACCESS_FETCH, PRIV_S), space.ctx()));
+    end
+  end
+  drain(6000);
+
+  accepted_at_start = env.accepted_by_port;
+  hits_at_start     = env.hits_by_port;
+  cycles            = 2000;
+  for (int c = 0; c < int'(cycles); c++) begin
+    for (int core = 0; core < N_CORES; core++) begin
+      if (env.fence_idle(core) && $urandom_range(3) == 0) begin
+        case ($urandom_range(4))
+          0: env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, fenced, fenced.mappings[$urandom_range(7)].va));
+          1: env.fence_queue[core].push_back(make_fence(FENCE_VS_ASID, fenced));
+          2: env.fence_queue[core].push_back(make_fence(FENCE_VS_VA, fenced, fenced.mappings[$urandom_range(7)].va));
+          3: env.fence_queue[core].push_back(make_fence(FENCE_G_GPA, vm.g_space, builder.random_va(vm.g_space, LEVEL_4K)));
+          default: env.fence_queue[core].push_back(make_fence(FENCE_G_VMID, vm.g_space));
+        endcase
+      end
+      for (int port = 0; port < 2; port++) begin
+        while (env.stimulus[env.port_index(core, port)].size() < 2) begin
+          sst_pt_mapping mapping;
+          mapping = hot[$urandom_range(hot.size() - 1)];
+          env.push(core, port, make_req(mapping.va + offset_in(mapping), make_attr(port == PORT_INST ? ACCESS_FETCH :
+                                                                                 ACCESS_LOAD, PRIV_S), space.ctx()));
+        end
+      end
+    end
+    tick();
+  end
+
+  fewest = int'(cycles);
+  for (int p = 0; p < 2 * N_CORES; p++) begin
+    int accepted;
+    int hit_count;
+    accepted  = int'(env.accepted_by_port[p] - accepted_at_start[p]);
+    hit_count = int'(env.hits_by_port[p] - hits_at_start[p]);
+    if (hit_count < fewest) fewest = hit_count;
+    if (hit_count + 1 < accepted) env.error($sformatf("ring_hit_every_cycle_fences: port %0d hit %0d of %0d lookups", p,
+                                                      hit_count, accepted));
+  end
+  $display("MEASURE make test: l1 hits during shootdowns, fewest %0d hits on a port in %0d cycles, %0d fences acknowledged",
+           fewest, cycles, env.fence_acks);
+  if (fewest < int'(cycles) - 4) env.error("ring_hit_every_cycle_fences: a port missed a cycle of hits");
+  if (env.fence_acks < 50) env.error("ring_hit_every_cycle_fences: too few fences ran");
+  wait_fences();
+  drain();
+endtask
