@@ -18,17 +18,27 @@ SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                -CFLAGS -O1
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# builds under lint: default and smallest
-BUILD_DEFAULT := -GN_CORES=16 -GN_SLICES=4 -GN_WALKERS=8
-BUILD_SMALL   := -GN_CORES=4 -GN_SLICES=1 -GN_WALKERS=2
-SLANG_DEFAULT := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
-SLANG_SMALL   := -G N_CORES=4 -G N_SLICES=1 -G N_WALKERS=2
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+# Every build is linted and elaborated; the top-level tests name the builds
+# they run on. odd covers two slices and core and walker counts that are not
+# powers of two.
+BUILDS              := default small slices3 odd
+BUILD_PARAMS_default := N_CORES=16 N_SLICES=4 N_WALKERS=8
+BUILD_PARAMS_small   := N_CORES=4 N_SLICES=1 N_WALKERS=2
+BUILD_PARAMS_slices3 := N_CORES=16 N_SLICES=3 N_WALKERS=8
+BUILD_PARAMS_odd     := N_CORES=10 N_SLICES=2 N_WALKERS=5
 
-UNITS       := common l1 xbar l2 walker axi ref
+verilator_params = $(addprefix -G,$(BUILD_PARAMS_$(1)))
+slang_params     = $(addprefix -G ,$(BUILD_PARAMS_$(1)))
+
+UNITS       := common l1 xbar l2 walker axi ref ring epoch walk_cache regs
 UNIT_CHECKS := $(addprefix unit-,$(UNITS))
-LINT_CHECKS := lint-verilator-default lint-verilator-small lint-slang-default lint-slang-small
+LINT_CHECKS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+ELAB_CHECKS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint elab test ci mutants print-checks $(LINT_CHECKS)
+.PHONY: all lint elab test ci mutants print-checks
 
 all: lint elab test
 
@@ -40,41 +50,39 @@ PASS = mkdir -p $(BUILD)/pass && touch $(BUILD)/pass/$@
 # -----------------------------------------------------------------------------
 lint: $(LINT_CHECKS)
 
-lint-verilator-default:
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) -f $(CHECKERS_F) --top-module sst_top $(BUILD_DEFAULT)
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) -f $(CHECKERS_F) --top-module sst_top \
+	  $(call verilator_params,$*)
 	@$(PASS)
 
-lint-verilator-small:
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) -f $(CHECKERS_F) --top-module sst_top $(BUILD_SMALL)
-	@$(PASS)
-
-lint-slang-default:
+lint-slang-%:
 	$(SLANG) -q --error-limit=50 -Weverything -Werror -Wno-unused -Wno-implicit-conv \
-	  -f $(RTL_F) -f $(CHECKERS_F) --top sst_top $(SLANG_DEFAULT)
-	@$(PASS)
-
-lint-slang-small:
-	$(SLANG) -q --error-limit=50 -Weverything -Werror -Wno-unused -Wno-implicit-conv \
-	  -f $(RTL_F) -f $(CHECKERS_F) --top sst_top $(SLANG_SMALL)
+	  -f $(RTL_F) -f $(CHECKERS_F) --top sst_top $(call slang_params,$*)
 	@$(PASS)
 
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-# Yosys reads the whole default build; check -assert fails on an undriven or
+# Yosys reads each whole build; check -assert fails on an undriven or
 # multiply driven net or a combinational loop, and no latch may remain.
-elab:
-	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+elab: $(ELAB_CHECKS)
+
+elab-%:
+	@mkdir -p $(BUILD)/elab-$*
+	ELAB_PARAMS="$(call slang_params,$*)" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab-$*/yosys.log -c syn/elab.tcl
 	@$(PASS)
 
 # -----------------------------------------------------------------------------
 # Unit tests
 # -----------------------------------------------------------------------------
 # Each testbench prints "RESULT: PASS <name>" as its last act and exits 0.
+# The crossbar bench holds four full crossbars, whose C++ takes three times
+# longer to compile at -O1 than its run takes at -O0.
+UNIT_FLAGS_xbar := -CFLAGS -O0
+
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
+	$(VERILATOR) $(SIM_FLAGS) $(UNIT_FLAGS_$*) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
 	  > $(BUILD)/unit-$*/build.log 2>&1 || (tail -40 $(BUILD)/unit-$*/build.log; echo BUILD FAILED; exit 1)
 	$(BUILD)/unit-$*/sim $(RUN_FLAGS) > $(BUILD)/unit-$*/run.log 2>&1; \
 	  status=$$?; tail -20 $(BUILD)/unit-$*/run.log; \
@@ -97,8 +105,10 @@ test: $(UNIT_CHECKS) $(TOP_CHECKS)
 # The table holds deliberate test bugs. A unit's rows join CI once its own
 # tests pass.
 MUTANT_UNITS    := $(shell awk -F'\t' '!/^\#/ { print $$2 }' dv/mutants/table.tsv | sort -u)
-MUTANT_UNITS_CI := l1 xbar l2 walker axi
-MUTANT_CHECKS   := $(addprefix mutants-,$(MUTANT_UNITS_CI))
+MUTANT_UNITS_CI := l1 xbar l2 walker axi ring epoch walk_cache regs
+MUTANT_ROWS_CI  := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS_CI) " \
+                     '!/^\#/ && index(units, " " $$2 " ") { print $$1 }' dv/mutants/table.tsv)
+MUTANT_CHECKS   := $(addprefix mutant-,$(MUTANT_ROWS_CI))
 
 mutants: $(addprefix mutants-,$(MUTANT_UNITS))
 
@@ -106,10 +116,15 @@ mutants-%:
 	bash scripts/mutants_run.sh $* $(abspath $(BUILD))/mutants-$*
 	@$(PASS)
 
+# one row, so that CI runs the rows side by side
+mutant-%:
+	bash scripts/mutants_run.sh - $(abspath $(BUILD))/mutant-$* $*
+	@$(PASS)
+
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-CI_CHECKS := $(LINT_CHECKS) elab $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
 
 print-checks:
 	@echo $(CI_CHECKS)

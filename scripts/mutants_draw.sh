@@ -2,7 +2,7 @@
 # =============================================================================
 # mutants_draw.sh : draw mutant lines of one unit and append table rows
 # =============================================================================
-# usage: mutants_draw.sh UNIT RTL_DIR TEST CONTROL_COUNT DATA_COUNT SEED
+# usage: mutants_draw.sh UNIT RTL_DIR_OR_FILE TEST CONTROL_COUNT DATA_COUNT SEED
 set -euo pipefail
 
 unit=$1
@@ -38,7 +38,9 @@ seeded_stream() {
 # candidate lines: logic statements of the unit with at least one operator
 candidates() {
   local class=$1
-  for file in "$rtl_dir"/*.sv; do
+  local sources
+  if [ -f "$rtl_dir" ]; then sources=("$rtl_dir"); else sources=("$rtl_dir"/*.sv); fi
+  for file in "${sources[@]}"; do
     case "$file" in *_checker.sv) continue ;; esac
     awk -v file="$file" '
       /^[[:space:]]*\/\// { next }

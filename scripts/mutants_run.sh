@@ -2,13 +2,15 @@
 # =============================================================================
 # mutants_run.sh : apply each mutant of a unit to a copy and run its test
 # =============================================================================
-# usage: mutants_run.sh UNIT BUILD_DIR
+# usage: mutants_run.sh UNIT BUILD_DIR [ID]
+# With ID, only that row runs, whatever UNIT says.
 # A mutant is killed when its test fails, including by the testbench's cycle
 # watchdog. A build error or a missing line is reported and is no kill.
 set -uo pipefail
 
 unit=$1
 build=$2
+only_id=${3:-}
 table=dv/mutants/table.tsv
 root=$(pwd)
 mkdir -p "$build"
@@ -17,7 +19,11 @@ survived=0
 broken=0
 
 while IFS=$'\t' read -r id row_unit file line class old new test; do
-  [ "$row_unit" = "$unit" ] || continue
+  if [ -n "$only_id" ]; then
+    [ "$id" = "$only_id" ] || continue
+  else
+    [ "$row_unit" = "$unit" ] || continue
+  fi
   copy="$build/mutant-$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -45,7 +51,8 @@ text[line - 1] = indent + new
 open(path, 'w').write('\n'.join(text))
 PY
 
-  if make -C "$copy" BUILD="$copy/build" "$test" > "$copy/run.log" 2>&1; then
+  # stdin is the table being read, so the run must not inherit it
+  if make -C "$copy" BUILD="$copy/build" "$test" > "$copy/run.log" 2>&1 < /dev/null; then
     echo "MUTANT $id SURVIVED $test"
     survived=$((survived + 1))
   elif grep -qx "BUILD FAILED" "$copy/run.log"; then
@@ -57,5 +64,5 @@ PY
   fi
 done < <(grep -v '^#' "$table")
 
-echo "unit $unit: $killed killed, $survived survived, $broken not built"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+echo "unit $unit${only_id:+ row $only_id}: $killed killed, $survived survived, $broken not built"
+[ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

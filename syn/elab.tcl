@@ -1,8 +1,11 @@
 # =============================================================================
-# elab.tcl : Yosys elaboration check of the default build
+# elab.tcl : Yosys elaboration check of one build
 # =============================================================================
 
-yosys read_slang -f rtl/sst.f --top sst_top -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
+# read_slang defines SYNTHESIS, so the RAM wrapper takes its macro path and
+# the macro models are read with the design.
+yosys read_slang {*}[lsort [glob rtl/common/sst_ram_macro_*.sv]] -f rtl/sst.f --top sst_top \
+  {*}$::env(ELAB_PARAMS)
 yosys hierarchy -check -top sst_top
 yosys proc
 
