@@ -14,43 +14,67 @@ create_clock -name clk -period $period [get_ports clk]
 # block, so the port carries no input delay and no timed path.
 set_false_path -from [get_ports rst_n]
 
-proc port_delays {direction pattern share} {
+# max_share is the fraction of the period used outside the block (setup), and
+# min_share the earliest change after the edge (inputs) or the hold need of
+# the receiver (outputs), both from the port budget of the interface
+# specification.
+proc port_delays {direction pattern max_share min_share} {
   set ports [get_ports -quiet -filter "direction == ${direction}put" $pattern]
   if {[llength $ports] == 0} {
     return
   }
   if {$direction eq "in"} {
-    set_input_delay -clock clk [expr {$share * $::period}] $ports
+    set_input_delay -clock clk -max [expr {$max_share * $::period}] $ports
+    set_input_delay -clock clk -min [expr {$min_share * $::period}] $ports
   } else {
-    set_output_delay -clock clk [expr {$share * $::period}] $ports
+    set_output_delay -clock clk -max [expr {$max_share * $::period}] $ports
+    set_output_delay -clock clk -min [expr {$min_share * $::period}] $ports
   }
 }
 
 # -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------
-# lookup and fence channels
-port_delays in  core_*     0.30
-port_delays out *_core_*   0.30
+# Lookup and fence inputs come straight from core flops beside the block, so
+# they change no earlier than a clock-to-q and one buffer (5 %). Core-side
+# receivers are flops with no logic ahead of them, so outputs need no hold
+# margin beyond the flop's own.
+port_delays in  core_*     0.30 0.05
+port_delays out *_core_*   0.30 0.00
 
-# AXI4 master and APB4 slave
-port_delays in  m_axi_*    0.50
-port_delays out m_axi_*    0.50
-port_delays in  s_apb_*    0.50
-port_delays out s_apb_*    0.50
+# AXI4 and APB4 cross an interconnect with its own register slices; inputs
+# still leave a flop (5 %), and the receiving slice asks 2 % of hold margin.
+port_delays in  m_axi_*    0.50 0.05
+port_delays out m_axi_*    0.50 0.02
+port_delays in  s_apb_*    0.50 0.05
+port_delays out s_apb_*    0.50 0.02
 
-port_delays out fault_irq  0.50
+# the interrupt goes to a synchronizing controller
+port_delays out fault_irq  0.50 0.00
 
 # -----------------------------------------------------------------------------
 # Unit ports
 # -----------------------------------------------------------------------------
 # Ports between units exist only when one unit is timed alone. Each side of
 # such a port gets half the period, because the block specification gives
-# them no budget of their own.
-port_delays in  xbar_*     0.50
-port_delays out *_xbar_*   0.50
-port_delays in  ring_*     0.50
-port_delays in  cfg*       0.50
+# them no budget of their own. Both sides are flops inside the block, so the
+# minimum is one clock-to-q (5 %) in and none out.
+port_delays in  xbar_*     0.50 0.05
+port_delays in  l1_*       0.50 0.05
+port_delays in  ring_*     0.50 0.05
+port_delays in  cfg*       0.50 0.05
+port_delays in  regs_*     0.50 0.05
+port_delays in  slice_*    0.50 0.05
+port_delays in  pool_*     0.50 0.05
+port_delays in  axi_*      0.50 0.05
+port_delays out *_xbar_*   0.50 0.00
+port_delays out xbar_*     0.50 0.00
+port_delays out *_ring_*   0.50 0.00
+port_delays out ring_*     0.50 0.00
+port_delays out regs_*     0.50 0.00
+port_delays out slice_*    0.50 0.00
+port_delays out pool_*     0.50 0.00
+port_delays out axi_*      0.50 0.00
 
 # -----------------------------------------------------------------------------
 # Port environment

@@ -1,5 +1,5 @@
 # =============================================================================
-# synth.mk : synthesis and static timing at the ASAP7 slow corner
+# synth.mk : unit synthesis and timing at the ASAP7 slow corner
 # =============================================================================
 
 STA          ?= sta
@@ -12,35 +12,111 @@ WC_LIB_NAMES := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 
-L1_SOURCES   := rtl/pkg/sst_pkg.sv \
-                rtl/common/sst_rr_arbiter.sv \
-                rtl/l1/sst_l1_array.sv \
-                rtl/l1/sst_l1_miss_queue.sv \
-                rtl/l1/sst_l1_tlb.sv
+# 1R1W register-file macros behind sst_ram_1r1w
+MACRO_NAMES  := fakeregfile_128x64 \
+                fakeregfile_64x64 \
+                fakeregfile_32x46
 
-.PHONY: timing-l1
+# Yosys and OpenSTA are capped at 6 GiB each
+SYN_MEMORY_KB := 6291456
 
 # -----------------------------------------------------------------------------
-# L1 TLB timing
+# Units
+# -----------------------------------------------------------------------------
+# Listed smallest first. Every unit is built at its full default size.
+SYN_UNITS := regs ring axi xbar l1 pool slice
+
+SYN_TOP_regs    := sst_regs
+SYN_TOP_ring    := sst_shootdown_ring
+SYN_TOP_axi     := sst_axi_port
+SYN_TOP_xbar    := sst_xbar
+SYN_TOP_l1      := sst_l1_tlb
+SYN_TOP_pool    := sst_walker_pool
+SYN_TOP_slice   := sst_l2_slice
+
+SYN_PARAMS_regs  := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
+SYN_PARAMS_ring  := -G N_CORES=16 -G N_SLICES=4
+SYN_PARAMS_axi   := -G N_WALKERS=8
+SYN_PARAMS_xbar  := -G N_CORES=16 -G N_SLICES=4
+SYN_PARAMS_l1    := -G N_SLICES=4
+SYN_PARAMS_pool  := -G N_SLICES=4 -G N_WALKERS=8
+SYN_PARAMS_slice :=
+
+SYN_CHECKS := $(addprefix synth-,$(SYN_UNITS))
+
+.PHONY: synth synth-table timing-l1 sim-ram-macros $(SYN_CHECKS)
+
+# -----------------------------------------------------------------------------
+# Per-unit synthesis and timing
 # -----------------------------------------------------------------------------
 # Timed before placement with ideal clocks and no wire load. Reset paths are
-# left out, because the reset net is not yet buffered.
-timing-l1: TIMING_OUT = $(abspath $(BUILD))/timing-l1
-timing-l1:
-	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
-	@rm -rf $(TIMING_OUT) && mkdir -p $(TIMING_OUT)/lib
-	@for lib in $(WC_LIB_NAMES); do \
-	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
-	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(TIMING_OUT)/lib/$$lib.lib || exit 1; \
+# left out, because the reset net is not yet buffered. A unit fails when any
+# path has less than SYN_MARGIN ps of setup slack.
+SYN_MARGIN ?= 250
+
+# Units run one after another, because the larger ones need several
+# gigabytes each. Every unit is run even after one fails.
+synth:
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory BUILD=$(BUILD) synth-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory BUILD=$(BUILD) synth-table; \
+	if [ -n "$$failed" ]; then echo "synthesis or timing failed:$$failed"; exit 1; fi
+	@$(PASS)
+
+synth-table:
+	@for unit in $(SYN_UNITS); do \
+	  if [ -f $(BUILD)/synth-$$unit/summary.txt ]; then cat $(BUILD)/synth-$$unit/summary.txt; \
+	  else echo "$$unit: not run"; fi; \
 	done
-	SYN_TOP=sst_l1_tlb SYN_OUT=$(TIMING_OUT) SYN_PERIOD=2500 SYN_SOURCES="$(L1_SOURCES)" \
-	  SYN_LIBS="$(addprefix $(TIMING_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))" \
-	  SYN_SEQ_LIB=$(TIMING_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+
+# the older name of the L1 run
+timing-l1: synth-l1
+
+$(SYN_CHECKS): SYN_OUT = $(abspath $(BUILD))/$@
+$(SYN_CHECKS): SYN_LIB_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))
+$(SYN_CHECKS): SYN_MACRO_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))
+$(SYN_CHECKS): synth-%:
+	@test -n "$(SYN_TOP_$*)" || { echo "unknown unit $*"; exit 1; }
+	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
+	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
+	@for lib in $(WC_LIB_NAMES) $(MACRO_NAMES); do \
+	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
+	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
+	done
+	ulimit -v $(SYN_MEMORY_KB); \
+	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_PERIOD=2500 \
+	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
+	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
+	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	  FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(TIMING_OUT)/yosys.log -c syn/synth.tcl
-	SYN_TOP=sst_l1_tlb SYN_OUT=$(TIMING_OUT) SYN_SDC=syn/sst.sdc \
-	  SYN_LIBS="$(addprefix $(TIMING_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))" \
-	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(TIMING_OUT)/sta.log 2>&1 \
-	  || { tail -20 $(TIMING_OUT)/sta.log; exit 1; }
-	@tail -1 $(TIMING_OUT)/sta.log
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	ulimit -v $(SYN_MEMORY_KB); \
+	SYN_UNIT=$* SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
+	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" \
+	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
+	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
+	@tail -1 $(SYN_OUT)/sta.log
+	@$(PASS)
+
+# -----------------------------------------------------------------------------
+# Macro path of the RAM wrapper
+# -----------------------------------------------------------------------------
+# Simulates the wrapper as synthesis builds it, with the macro models, against
+# the flop model.
+RAM_MACRO_SOURCES := rtl/common/sst_ram_1r1w_model.sv \
+                     rtl/common/sst_ram_1r1w.sv \
+                     $(wildcard rtl/common/sst_ram_macro_*.sv) \
+                     syn/tb_ram_macros.sv
+
+sim-ram-macros:
+	@mkdir -p $(BUILD)/sim-ram-macros
+	$(VERILATOR) $(SIM_FLAGS) +define+SYNTHESIS --Mdir $(BUILD)/sim-ram-macros \
+	  --top-module tb_ram_macros -o sim $(RAM_MACRO_SOURCES) \
+	  > $(BUILD)/sim-ram-macros/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/sim-ram-macros/build.log; echo BUILD FAILED; exit 1)
+	$(BUILD)/sim-ram-macros/sim $(RUN_FLAGS) > $(BUILD)/sim-ram-macros/run.log 2>&1; \
+	  status=$$?; tail -20 $(BUILD)/sim-ram-macros/run.log; \
+	  test $$status -eq 0 && grep -q "RESULT: PASS" $(BUILD)/sim-ram-macros/run.log
 	@$(PASS)

@@ -7,12 +7,18 @@ yosys -import
 set top      $::env(SYN_TOP)
 set out      $::env(SYN_OUT)
 set libs     $::env(SYN_LIBS)
+set macros   $::env(SYN_MACRO_LIBS)
 set seq_lib  $::env(SYN_SEQ_LIB)
 set period   $::env(SYN_PERIOD)
 
 set lib_args {}
 foreach lib $libs {
   lappend lib_args -liberty $lib
+}
+
+set stat_args $lib_args
+foreach lib $macros {
+  lappend stat_args -liberty $lib
 }
 
 set dont_use_args {}
@@ -23,7 +29,10 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 # -----------------------------------------------------------------------------
 # Read and elaborate
 # -----------------------------------------------------------------------------
+# The register-file macros are read as black boxes, so the RAM wrapper can
+# instantiate them by name.
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
+read_liberty -overwrite -setattr liberty_cell -lib {*}$macros
 read_slang -D SYNTHESIS --ignore-assertions --top $top {*}$::env(SYN_SOURCES)
 setattr -unset init
 hierarchy -check -top $top
@@ -31,7 +40,9 @@ hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+# The generic ABC pass is skipped, because the liberty mapping below redoes
+# it and it took over twenty minutes on the L2 slice.
+synth -flatten -noabc -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
 renames -wire
@@ -60,6 +71,6 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 # -----------------------------------------------------------------------------
 # Reports and netlist
 # -----------------------------------------------------------------------------
-tee -o $out/synth_stat.txt stat {*}$lib_args
+tee -o $out/synth_stat.txt stat {*}$stat_args
 check -assert -mapped
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v

@@ -1,0 +1,168 @@
+// =============================================================================
+// tb_ram_macros.sv : RAM wrapper macro path against the flop model
+// =============================================================================
+
+module tb_ram_macros;
+
+  // ---------------------------------------------------------------------------
+  // Configurations
+  // ---------------------------------------------------------------------------
+  // Expected kind: 0 is 128x64, 1 is 64x64, 2 is 32x46, 3 stays in flops.
+  localparam int unsigned CONFIGS = 7;
+  localparam int unsigned CYCLES  = 20000;
+
+  localparam int unsigned DEPTHS        [CONFIGS] = '{128, 32, 256, 48, 200, 16, 64};
+  localparam int unsigned WIDTHS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57};
+  localparam int unsigned EXPECTED_KINDS[CONFIGS] = '{0, 2, 0, 1, 0, 3, 3};
+
+  logic clk;
+  int   errors   [CONFIGS];
+  int   compares [CONFIGS];
+  bit   done     [CONFIGS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  for (genvar config_index = 0; config_index < CONFIGS; config_index++) begin : g_config
+    localparam int unsigned DEPTH  = DEPTHS[config_index];
+    localparam int unsigned WIDTH  = WIDTHS[config_index];
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+    logic              read_enable;
+    logic [ADDR_W-1:0] read_addr;
+    logic              write_enable;
+    logic [ADDR_W-1:0] write_addr;
+    logic [WIDTH-1:0]  write_data;
+    logic [WIDTH-1:0]  dut_read_data;
+    logic [WIDTH-1:0]  reference_read_data;
+
+    sst_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH)
+    ) u_dut (
+      .clk          (clk),
+      .read_enable  (read_enable),
+      .read_addr    (read_addr),
+      .read_data    (dut_read_data),
+      .write_enable (write_enable),
+      .write_addr   (write_addr),
+      .write_data   (write_data)
+    );
+
+    sst_ram_1r1w_model #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH)
+    ) u_reference (
+      .clk          (clk),
+      .read_enable  (read_enable),
+      .read_addr    (read_addr),
+      .read_data    (reference_read_data),
+      .write_enable (write_enable),
+      .write_addr   (write_addr),
+      .write_data   (write_data)
+    );
+
+    // -------------------------------------------------------------------------
+    // Mapping
+    // -------------------------------------------------------------------------
+    if (DEPTH * WIDTH > 4096) begin : g_kind
+      initial begin
+        if (u_dut.g_macro.KIND != EXPECTED_KINDS[config_index]) begin
+          $display("ERROR %0dx%0d: macro kind %0d, expected %0d", DEPTH, WIDTH,
+                   u_dut.g_macro.KIND, EXPECTED_KINDS[config_index]);
+          errors[config_index]++;
+        end
+        $display("%0dx%0d: kind %0d, %0d x %0d tiles", DEPTH, WIDTH, u_dut.g_macro.KIND,
+                 u_dut.g_macro.ROWS, u_dut.g_macro.COLUMNS);
+      end
+    end else begin : g_kind
+      initial begin
+        if (EXPECTED_KINDS[config_index] != 3) begin
+          $display("ERROR %0dx%0d: kept in flops", DEPTH, WIDTH);
+          errors[config_index]++;
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Stimulus and check
+    // -------------------------------------------------------------------------
+    function automatic logic [WIDTH-1:0] random_word();
+      logic [WIDTH-1:0] word;
+      word = '0;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        word = (word << 32) | WIDTH'($urandom());
+      end
+      return word;
+    endfunction
+
+    function automatic logic [ADDR_W-1:0] random_addr();
+      return ADDR_W'($urandom_range(DEPTH - 1));
+    endfunction
+
+    initial begin
+      read_enable  = 1'b0;
+      write_enable = 1'b0;
+      read_addr    = '0;
+      write_addr   = '0;
+      write_data   = '0;
+
+      // Every word is written first, because the two arrays start with
+      // different random contents.
+      for (int unsigned address = 0; address < DEPTH; address++) begin
+        @(negedge clk);
+        write_enable = 1'b1;
+        write_addr   = ADDR_W'(address);
+        write_data   = random_word();
+      end
+
+      for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+        @(negedge clk);
+        if (cycle > 0 && dut_read_data !== reference_read_data) begin
+          if (errors[config_index] < 10) begin
+            $display("ERROR %0dx%0d cycle %0d: read %h, expected %h", DEPTH, WIDTH, cycle,
+                     dut_read_data, reference_read_data);
+          end
+          errors[config_index]++;
+        end
+        compares[config_index]++;
+
+        read_enable  = ($urandom_range(3) != 0);
+        write_enable = ($urandom_range(1) != 0);
+        read_addr    = random_addr();
+        write_addr   = ($urandom_range(3) == 0) ? read_addr : random_addr();
+        write_data   = random_word();
+        if (cycle == 0) read_enable = 1'b1;
+      end
+
+      done[config_index] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+  initial begin
+    int total_errors;
+    int total_compares;
+    for (int config_index = 0; config_index < CONFIGS; config_index++) begin
+      wait (done[config_index]);
+    end
+    total_errors   = 0;
+    total_compares = 0;
+    for (int config_index = 0; config_index < CONFIGS; config_index++) begin
+      total_errors   += errors[config_index];
+      total_compares += compares[config_index];
+    end
+    if (total_errors == 0 && total_compares == CONFIGS * CYCLES) begin
+      $display("RESULT: PASS ram_macros (%0d compares)", total_compares);
+      $finish;
+    end else begin
+      $display("RESULT: FAIL ram_macros (%0d errors)", total_errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
