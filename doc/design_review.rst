@@ -18,41 +18,44 @@ R1   A store and a load merged in one miss entry or MSHR       data corruption  
      copy-on-write page, or a merged store completes with D                           own, and a waiter needing an update that was not made is
      clear.                                                                           sent again.
 R2   A stale response drains into an L1 in the cycle the       data corruption        An invalidation applies to the fill written in its own     ``unit-l1`` (same-cycle fill
-     covering invalidation arrives and survives the fence.                            cycle and wins.                                            and flash); ring test not
-                                                                                                                                                 written yet
-R3   A squashed miss is sent again while its first request     hang or duplicate      Results are checked, not requests. A request is sent       ``sst_l2_slice_checker``;
-     still sits in an MSHR, giving a hang or two answers.                             again only after its own response and the retire. An MSHR  ring test not written yet
+     covering invalidation arrives and survives the fence.                            cycle and wins.                                            and flash),
+                                                                                                                                                 ``top-*-l1_drain_in_arrival_cycle``,
+                                                                                                                                                 ``top-*-slice_walk_result_in_arrival_cycle``
+R3   A squashed miss is sent again while its first request     hang or duplicate      Results are checked, not requests. A request is sent       ``sst_l2_slice_checker``,
+     still sits in an MSHR, giving a hang or two answers.                             again only after its own response and the retire. An MSHR  ``top-*-ring_resend_same_page``
                                                                                       never adds a waiter twice (asserted).
 R4   An exclusive read's AXI ID is reused by another walker    wrong fault, livelock  Each walker owns one ID for reads and one for its          ``unit-axi``,
      before the exclusive write, so both fail their                                   exclusive pair, held until the write response.             ``top-*-eight_walkers_ad``
      exclusives.
 R5   A read outstanding at reset returns into a new walk       data corruption        The block's reset also resets the interconnect and the     ``top-*-reset_traffic``,
      after reset.                                                                     requesters; outstanding work is void.                      ``top-*-reset_first_cycle``
-R6   Slots held until acknowledgment make sixteen fences       missed target          Slots are held for one lap, completion is tracked per      not written yet (ring not
-     take about 136 cycles, and another partition can hold                            issuer, two nodes per ring stage, two sets per             built)
+R6   Slots held until acknowledgment make sixteen fences       missed target          Slots are held for one lap, completion is tracked per      ``top-default-ring_bound_all_cores``,
+     take about 136 cycles, and another partition can hold                            issuer, two nodes per ring stage, two sets per             ``top-default-ring_admission_order``
      all slots.                                                                       duplicate-tag row.
-R7   A GPA fence was a 128-set sweep and took about 290        missed target          A VM tag per entry in flops lets every VM-scoped type      not written yet (ring not
-     cycles.                                                                          clear in one cycle.                                        built)
+R7   A GPA fence was a 128-set sweep and took about 290        missed target          A VM tag per entry in flops lets every VM-scoped type      ``top-default-ring_gpa_fence``
+     cycles.                                                                          clear in one cycle.
 R8   One L1 sending four misses to one slice while the other   missed target          None with one lookup per slice per cycle. The bound of 40  ``top-default-measure_l2_hit``
      L1s keep it busy waits about 130 cycles.                                         holds when no other request of the same L1 waits for the   (histogram)
                                                                                       slice, and the general bound is stated.
-R9   A context-only overlap test held uncovered misses during  missed target          Coverage is tested on the returned translation at result   not written yet (ring not
-     fences for about 62 cycles.                                                      time.                                                      built)
+R9   A context-only overlap test held uncovered misses during  missed target          Coverage is tested on the returned translation at result   ``top-default-ring_l2_hit_during_fences``
+     fences for about 62 cycles.                                                      time.
 R10  The single-cycle L1 lookup was about 22 gate levels.      missed clock           The request cycle registers the hit vector and queue       ``timing-l1``
                                                                                       match; the response cycle selects, checks and allocates.
 S1   A walk squashed after the acknowledgment still writes an  data corruption        An invalidation marks every walk it may cover before the   ``make model`` (message
-     A/D bit into a page-table page that was reused for data.                         pool reports done; a marked walk starts no A/D write.      model); ring test not written
-                                                                                                                                                 yet
+     A/D bit into a page-table page that was reused for data.                         pool reports done; a marked walk starts no A/D write.      model),
+                                                                                                                                                 ``top-*-ring_ad_write_after_ack``,
+                                                                                                                                                 ``top-*-ring_freed_table_page``
 S2   Two harts use one ASID with different roots, or a guest   data corruption        L1 entries carry both stages' modes; L2 entries carry a    ``unit-l2``,
      switches Bare to Sv39 without a fence, and hit each                              context tag over modes, roots and VMID.                    ``top-*-asid_roots``,
      other's entries.                                                                                                                            ``top-default-bare_to_sv39``
 S3   A VA fence of a guest 2 MiB leaf backed by 4 KiB host     data corruption        L1 entries and results carry the first-stage leaf size,    ``unit-l1`` (flash by
      pages misses the 4 KiB L1 entry.                                                 and VA matching uses it.                                   first-stage size)
 S4   A walk that used a stale walk-cache entry returns after   data corruption        A result is dropped if a covering invalidation was active  ``make model`` (message
-     the invalidation has retired and is installed.                                   at any time since the request was sent.                    model); ring test not written
-                                                                                                                                                 yet
+     the invalidation has retired and is installed.                                   at any time since the request was sent.                    model),
+                                                                                                                                                 ``top-*-ring_walk_result_after_retire``,
+                                                                                                                                                 ``top-*-ring_walk_cache_insert_race``
 S5   An A/D exclusive that keeps failing ends in an access     wrong fault            At the retry limit the walk is released and the L2 walks   ``unit-walker``, ``unit-l2``,
      fault on a valid PTE.                                                            again later; no fault is reported.                         ``top-*-ad_competitor``
-S6   Round-robin slot admission lets an address fence take     missed target          Slots are granted in order of request arrival, round       not written yet (ring not
-     about 73 cycles.                                                                 robin within one cycle.                                    built)
+S6   Round-robin slot admission lets an address fence take     missed target          Slots are granted in order of request arrival, round       ``top-default-ring_admission_order``
+     about 73 cycles.                                                                 robin within one cycle.
 ===  ========================================================  =====================  =========================================================  ==============================

@@ -39,6 +39,23 @@ Parameter      Range    Default  Meaning
 ``N_WALKERS``  2 to 8   8        concurrent page-table walks
 =============  =======  =======  =================================
 
+Some bounds depend on the parameters, as listed below. Every other figure in
+this document holds for every build.
+
+===========================  ==============================================  ====================
+Quantity                     Value                                           Default build
+===========================  ==============================================  ====================
+ring lap                     ceil((``N_CORES`` + ``N_SLICES`` + 1) / 2)      11 cycles
+                             cycles
+slice arbiter wait, worst    2 x ``N_CORES`` - 1 grants                      31 cycles
+L2 hit, any traffic          6 + (2 x ``N_CORES`` - 1) + 3 cycles            40 cycles
+AXI IDs in use               2 x ``N_WALKERS``                               16
+===========================  ==============================================  ====================
+
+The shootdown bounds of 64 and 300 cycles are computed for the default build,
+and a smaller build has a shorter lap and fewer issuers, so they hold for every
+build.
+
 Fixed sizes that verification needs are listed below.
 
 =================================  ======================================
@@ -147,30 +164,35 @@ Register port and interrupt
 The register port is an APB4 slave with a 12-bit address and 32-bit data:
 ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr``,
 ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot`` in, and ``s_apb_prdata``,
-``s_apb_pready``, ``s_apb_pslverr`` out. ``fault_irq`` is a level output that
-is high while the fault log is not empty.
+``s_apb_pready``, ``s_apb_pslverr`` out. Every transfer has one wait state,
+and ``s_apb_pslverr`` flags an unmapped address, an unprivileged access and a
+write to a read-only register. ``fault_irq`` is a level output that is high
+while an enabled interrupt status bit is set. Both are described with the
+register block.
 
 Port timing budget
 ------------------
 
 Every port is given a share of the 2.5 ns period for logic outside the block.
-The input delay is the time after the clock edge at which an input is stable;
-the output delay is the time an output must be stable before the next edge.
-Synthesis constrains the block with the values below. The reset input is
-asynchronous and has no input delay.
+The maximum input delay is the time after the clock edge at which an input is
+stable, and the minimum input delay the earliest time at which it may change.
+The maximum output delay is the time an output must be stable before the next
+edge, and the minimum output delay the hold time that the receiver needs after
+it. Synthesis and timing constrain the block with the values below. The reset
+input is asynchronous and has no input delay.
 
-==========================================  ===========  ============
-Ports                                       Input delay  Output delay
-==========================================  ===========  ============
-lookup request, valid, ready                30 %         30 %
-hit-channel response                        n/a          30 %
-completion                                  n/a          30 %
-fence request, ready, acknowledge           30 %         30 %
-AXI, every channel                          50 %         50 %
-APB                                         50 %         50 %
-``fault_irq``                               n/a          50 %
-``rst_n``                                   none         n/a
-==========================================  ===========  ============
+==========================================  =========  =========  ==========  ==========
+Ports                                       Input max  Input min  Output max  Output min
+==========================================  =========  =========  ==========  ==========
+lookup request, valid, ready                30 %       5 %        30 %        0 %
+hit-channel response                        n/a        n/a        30 %        0 %
+completion                                  n/a        n/a        30 %        0 %
+fence request, ready, acknowledge           30 %       5 %        30 %        0 %
+AXI, every channel                          50 %       5 %        50 %        2 %
+APB                                         50 %       5 %        50 %        2 %
+``fault_irq``                               n/a        n/a        50 %        0 %
+``rst_n``                                   none       none       n/a         n/a
+==========================================  =========  =========  ==========  ==========
 
 Encodings
 =========
@@ -309,7 +331,8 @@ translations of ``vmid`` when it is set.
 For ``FENCE_G_GPA`` the core converts ``rs1`` (the GPA shifted right by two)
 back to a byte address. A VA type matches a translation when ``addr`` lies in
 the first-stage leaf page that produced it, whatever the combined page size.
-Non-leaf walk-cache entries are removed only by the types without an address.
+The VA types leave non-leaf walk-cache entries in place, and so does the GPA
+type in the G-stage non-leaf cache.
 
 Lookup protocol
 ===============
@@ -446,6 +469,109 @@ limit is reached the event is logged.
 The block writes memory only to set A or D bits. Every write is the PTE read
 by the exclusive read with A, or A and D, set.
 
+Walk caches
+-----------
+
+The walker pool keeps three walk caches, each an instance of
+``sst_walk_cache`` whose ``KIND`` parameter selects the cache. They are fully
+associative and held in flops, and a probe compares every entry at once. A
+probe returns the deepest matching entry, so a walk that hits skips every level
+above it. The walker pool sets ``REGISTERED_LOOKUP``, so a probe result is
+registered and used in the cycle after the probe. The caches are listed below.
+
+============================  =======  ======================================  ===============================
+Cache (``KIND``)              Entries  Tag                                     Data
+============================  =======  ======================================  ===============================
+VS-stage non-leaf (VS)        64       ``virt``, VMID, ASID, global bit,       next table page as read from
+                                       first-stage mode and root, level,       the PTE, and the global bit
+                                       page-number fields above the level
+G-stage non-leaf (G)          64       VMID, G-stage mode and root, level,     next table host page
+                                       page-number fields above the level
+Guest page-table pages (PTP)  32       VMID, G-stage mode and root, guest      host leaf page, leaf level,
+                                       page at the G-stage leaf size           R, W, X, U, A and D
+============================  =======  ======================================  ===============================
+
+A non-leaf entry of level *L* (0 to 2) names the page table at level *L* that a
+valid non-leaf PTE points to. It holds the page-number index fields above level
+*L*, so it matches every page whose walk passes through that table. The page
+is guest-physical in the VS cache of a virtualized walk and host-physical in
+the G cache. A PTP entry holds one G-stage leaf of level 0 to 3 and matches
+every guest-physical page inside it.
+
+A single-stage walk uses the VS cache with ``virt`` clear, and its VMID is
+taken as zero. A global entry matches any ASID of its context, and any other
+entry only its own ASID. Fields that a cache does not keep are ignored, so the
+G-stage fields never affect the VS cache, and the first-stage fields and the
+ASID never affect the G and PTP caches.
+
+Insertion and replacement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An insert is written at the end of the cycle after it is presented, so a probe
+sees it from the second cycle on. One insert is taken per cycle. An insert
+first replaces every entry that a probe could confuse with it:
+
+- VS: same context, level and fields, with the same ASID or either entry global
+- G: same context, level and fields
+- PTP: same context, with a leaf page that overlaps the new one
+
+Otherwise it takes the lowest-numbered free entry. When every entry is valid it
+takes the entry at a round-robin pointer, which then advances by one. An entry
+cleared by an invalidation in the same cycle does not yet count as free. After
+these rules one probe matches at most one entry per level.
+
+The pool presents no insert from a step that faulted or saw an AXI error, and
+none whose read a covering invalidation overlapped (see Result checking). A PTP
+entry is inserted only when its G-stage leaf has A set and either D set or W
+clear, so a hit never needs an A/D update of that leaf. An
+invalidation that covers an insert in the cycle it is presented, or in the
+cycle it is written, wins and the entry is not written.
+
+Invalidation
+~~~~~~~~~~~~
+
+An invalidation clears its entries in the cycle it reaches the walker-pool
+node. The action of each message type is given below. A VS scope is the host
+entries when the message's ``virt`` is clear, and the entries of its VMID when
+it is set.
+
+=================  =================================  ================  ==================================
+Type               VS-stage non-leaf                  G-stage non-leaf  Guest page-table pages
+=================  =================================  ================  ==================================
+VA and ASID        none                               none              none
+ASID               non-global entries of the ASID in  none              none
+                   the scope
+VA, all ASIDs      none                               none              none
+All VS-stage       every entry in the scope           none              none
+GPA and VMID       virtualized entries of the VMID,   none              entries whose leaf holds the GPA,
+                   or of every VMID with                                in the VMID, or in every VMID with
+                   ``all_vmids``                                        ``all_vmids``
+VMID               virtualized entries of the VMID    entries of the    entries of the VMID
+                                                      VMID
+All G-stage        every virtualized entry            every entry       every entry
+=================  =================================  ================  ==================================
+
+The address types leave non-leaf entries of their own stage in place, because
+a fence with an address orders only the leaf PTE. The VS cache holds
+guest-physical table pages, but each entry was read through the G-stage
+translation of its own table page. The G-stage types therefore clear the
+virtualized VS entries of their VMID, and the GPA type does so for the whole
+VMID because the entries do not record where they were read from.
+
+A probe in the cycle an invalidation arrives compares against the entries as
+they were before it. A registered result is then turned into a miss, whatever
+the message type. Without ``REGISTERED_LOOKUP`` the hit stands, and the
+walker-pool node relies on marking every walk that the message may cover.
+
+Enables and reset
+~~~~~~~~~~~~~~~~~
+
+Each cache has an enable in the register block (``vs_cache_enable``,
+``g_cache_enable``, ``ptp_cache_enable``). While it is low the cache misses
+every probe and takes no insert, and every entry is cleared at the first clock
+edge at which the enable is low. A cache that is enabled again starts empty.
+Reset clears every valid bit, the pending insert and the round-robin pointer.
+
 Latency
 =======
 
@@ -495,6 +621,50 @@ active invalidation, is outside these bounds.
 Shootdowns are acknowledged within 64 cycles of the fence request for every
 type with an address and for the VM-scoped types, and within 300 cycles for
 the ASID type.
+
+Walk-cache workload
+-------------------
+
+The memory reads of a two-stage miss are measured on a synthetic workload of
+16 VMs under one hypervisor. VM *v* (1 to 16) has VMID *v*, its own G-stage
+tables and one guest address space with ASID *v*. The paging modes of the VMs
+are listed below.
+
+=================  ========  ========
+VMs                G stage   VS stage
+=================  ========  ========
+1, 5, 9, 13        Sv39x4    Sv39
+2, 6, 10, 14       Sv48x4    Sv39
+3, 7, 11, 15       Sv39x4    Sv48
+4, 8, 12, 16       Sv48x4    Sv48
+=================  ========  ========
+
+Every guest maps three 2 MiB regions of 64 pages at random virtual addresses,
+each backed by its own 2 MiB aligned guest-physical range. The leaf sizes of
+the regions are given below.
+
+======  ====================  ====================
+Region  VS-stage leaves       G-stage leaves
+======  ====================  ====================
+A       64 of 4 KiB           64 of 4 KiB
+B       64 of 4 KiB           one of 2 MiB
+C       one of 2 MiB          64 of 4 KiB
+======  ====================  ====================
+
+Every leaf, and the G-stage leaf of every guest page-table page, has A and D
+set, so the workload makes no A/D update. Core *c* serves the VMs with
+(*v* - 1) mod ``N_CORES`` = *c* through its data port, with loads at
+privilege S. The regions are visited one after another, all VMs together. In
+each region every VM first touches 4 pages as a warm-up of the walk caches,
+and once those walks have completed it touches 28 further pages in an order
+drawn from the test seed. No page is touched twice and every combined page is
+4 KiB, so every counted touch misses in the L1 and in the L2.
+
+The figure is the number of AXI read transactions (AR handshakes) made during
+the counted touches, divided by the number of counted touches. It must be
+below 3. The same pattern is then run on 4 and 12 fresh pages of every region
+with ``VS_CACHE_EN``, ``G_CACHE_EN`` and ``PTP_CACHE_EN`` cleared, which gives
+the figure without walk caches.
 
 Requests that meet
 ==================
@@ -562,8 +732,8 @@ ring slot.
 
 Every node processes a message when it arrives and then reports done for that
 issuer. The controller acknowledges the issuer once every node is done and the
-message is home, and then broadcasts a retire for the issuer to every node. The
-issuer's fence port takes a new fence only after the retire.
+message is home, and in the same cycle broadcasts a retire for the issuer to
+every node. The issuer's fence port takes a new fence only after the retire.
 
 Translation results are checked against invalidations when they come back, never
 when requests are sent. Every node keeps a descriptor of each invalidation that has
@@ -571,6 +741,53 @@ reached it, and every request records the node's invalidation epoch when it is s
 A result is dropped if any covering invalidation was active at the node at any time
 between the send and the result check. A dropped request is re-sent after its own
 response has arrived and the covering invalidations have retired.
+
+The nodes are numbered in ring order. L1-pair node *c* is node *c*, slice node
+*s* is node ``N_CORES`` + *s*, and the walker-pool node is node ``N_CORES`` +
+``N_SLICES``. Node *n* is placed at stage floor(*n*/2), so a lap takes
+*S* = ceil((``N_CORES`` + ``N_SLICES`` + 1) / 2) cycles. The stages of the default
+build, where *S* is 11, are listed below.
+
+=======  ====================================
+Stage    Nodes
+=======  ====================================
+0 to 7   L1-pair nodes 2 *k* and 2 *k* + 1
+8        slices 0 and 1
+9        slices 2 and 3
+10       walker pool
+=======  ====================================
+
+A message of issuer *i* enters its home stage *h* = floor(*i*/2) and leaves the ring
+from the stage before it, so it is presented to every node for exactly one cycle.
+The message is presented on ``ring_l1_msg_valid`` of an L1-pair node only when
+that core is in the destination set, and on ``ring_slice_msg_valid`` and
+``ring_pool_msg_valid`` always. The ring has no ready inputs.
+
+An L1-pair node is done in the cycle the message passes it, so the return home
+stands for all of them. A slice or the walker pool reports done with a one-cycle
+pulse on bit *i* of ``slice_ring_done`` or ``pool_ring_done``. The pulse may come
+in any cycle after the one in which the message of issuer *i* was presented to
+that node, and each node sends exactly one pulse per message. The destination
+set is taken from the register block in the cycle the fence is accepted.
+
+The timing of a fence from issuer *i*, accepted in cycle *a*, is given below.
+Cycle *x* is the first cycle of the message in its home stage, and *D* is the
+cycle of the last done pulse.
+
+======================================  ===========================================
+Cycle                                   Event
+======================================  ===========================================
+*a*                                     fence accepted
+*a* + 1                                 earliest slot grant
+*x* = *a* + 2 on an idle ring           message in the home stage
+*x* + ((floor(*n*/2) - *h*) mod *S*)    message presented to node *n*
+*x* + *S* - 1                           last stage, message removed at the edge
+max(*D*, *x* + *S* - 1) + 1             ``fence_core_ack`` and ``ring_retire``
+acknowledgment + 1                      ``fence_core_req_ready`` high again
+======================================  ===========================================
+
+On an idle ring with every done pulse in time, a fence is acknowledged
+*S* + 2 cycles after it is accepted (13 cycles in the default build).
 
 Messages and node actions
 -------------------------
@@ -586,9 +803,9 @@ VA and ASID         flash by VA and ASID        one duplicate-tag read      mark
 ASID                flash by ASID               sweep                       mark walks, clear VS cache of the ASID
 VA, all ASIDs       flash by VA                 one duplicate-tag read      mark walks of the context
 All VS-stage        flash by context            VM-tag flash                mark walks, clear VS cache of the context
-GPA and VMID        flash by VMID               VM-tag flash                mark walks, clear guest page-table cache by GPA
-VMID                flash by VMID               VM-tag flash                mark walks, clear G-stage caches of the VMID
-All G-stage         flash virtualized entries   VM-tag flash                mark walks, clear G-stage caches
+GPA and VMID        flash by VMID               VM-tag flash                mark walks, clear guest page-table cache by GPA and VS cache of the VMID
+VMID                flash by VMID               VM-tag flash                mark walks, clear every walk cache of the VMID
+All G-stage         flash virtualized entries   VM-tag flash                mark walks, clear G-stage caches and virtualized VS entries
 ==================  ==========================  ==========================  =========================
 
 An L1-pair node acts only when its core is in the destination set. Slices and the
@@ -596,37 +813,150 @@ walker pool act on every message. The walker pool marks every walk in progress t
 the message may cover, because the leaf size of a walk is not known until its leaf
 is read.
 
+Slice node
+----------
+
+Duplicate tags
+~~~~~~~~~~~~~~
+
+Each slice has an invalidation engine that keeps a copy of the tags of both arrays
+in 1R1W RAMs. A fill writes the copy in the same cycle as the main array, so the copy
+always matches it. A duplicate entry holds the VPN down to the combined page size, the
+ASID, the global bit and the first-stage leaf size. The virtualization bit and VMID
+of an entry come from its context tag through the context table. One row holds two
+4 KiB sets and one set of each superpage bank, and the superpage banks wrap, so 64 row
+reads cover every entry. The engine only clears valid flops and never uses the array
+ports, so lookups continue at one per cycle during every invalidation.
+
+The slice action and the done latency of each message class are given below. The
+address types are VA and ASID and VA for all ASIDs. The latency is counted from the
+cycle the message is at the slice node to the cycle of the done pulse.
+
+=============  ===========================================================  ===================
+Types          Slice action                                                 Done latency
+=============  ===========================================================  ===================
+Address        one read of the 4 KiB set and of the set of each superpage   2, or 3 after a
+               bank that can hold the address, covered entries cleared in   sweep read
+               the next cycle
+ASID           joins the sweep                                              128 or 129, plus 1
+                                                                            per address lookup
+                                                                            that takes a sweep
+                                                                            slot
+VM-scoped      in-scope context tags found in the table on arrival, every   2
+               entry with such a tag cleared in the next cycle
+=============  ===========================================================  ===================
+
+Address lookup and sweep
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Entries are placed by their first-stage leaf size, so the sets read by an address
+lookup hold every entry derived from the leaf that maps the address. Each entry read
+is tested with the coverage test above and cleared when it is covered and was valid
+at the read.
+
+The sweep reads one row at most every second cycle. A by-ASID message joins at the
+row the sweep will read next and is done after the compare of the row before it, so
+it sees every row once. Messages that join at different times share the same reads,
+and each row read is compared against every member. An address lookup takes the read
+port in its arrival cycle unless the sweep reads in that cycle. It then takes the next
+cycle, ahead of the sweep, so it never waits more than one cycle and the sweep is
+delayed by at most one cycle for each such lookup.
+
+The VM-scoped types clear by context tag alone. The GPA type therefore clears every
+entry of its VMID (or of every VMID when ``all_vmids`` is set), and all VS-stage for a
+host message clears every host entry.
+
+Done and lookups in progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The done pulse is registered in the cycle the valid clear is applied, so a lookup in
+the cycle after done reads the cleared valid bits (rule 5 of the slice pipeline
+rules). Until then a lookup that hits an entry covered by a descriptor active at its
+compare is answered as a miss and goes to an MSHR (rule 2). The descriptors used are those active in the compare
+cycle, including one that arrived in the read cycle. A message that arrives in the
+compare cycle itself does not turn that hit into a miss. Its response is sent before
+the slice reports done, and the L1 checks it against the same message.
+
+Walk results
+~~~~~~~~~~~~
+
+The 16 MSHRs are the holders of the slice node. A request counts as sent when the
+walker pool accepts it, and the result is checked in the cycle it reaches the MSHR.
+The check uses the MSHR's page and context with the first-stage size and global bit of
+the result. A fault or rewalk has no leaf and is tested as a non-global 512 GiB
+translation of its context. A covered result, or one that the pool returns with
+``dropped`` set, is neither filled nor answered. The MSHR keeps its waiters and sends
+the walk again once its own response has arrived and the descriptors it waits for have
+retired. A result marked by the pool waits for every watched descriptor that is still
+active, because the slice cannot tell which one marked it. Faults are answered but
+never cached, and a covered fault is dropped like any other result.
+
+No stale fill survives a slice done. A fill written before the arrival cycle is in the
+duplicate tags when the address lookup or the sweep reads them. A fill from the arrival
+cycle on is checked against the message, which stays active until the retire, and a
+covered fill is dropped (rule 3). A fill in the compare cycle into a way that was found
+covered is cleared with it (rule 4), which costs only a walk.
+
+L2 disable
+~~~~~~~~~~
+
+While ``cfg.l2_enable`` is low every valid bit is cleared in every cycle, no fill is
+written into either array or the duplicate tags, and every lookup misses and walks.
+Walk results are still answered on the completion lane. A lookup whose compare cycle
+falls in a cycle with the enable low misses. When the enable rises the arrays are
+empty, so lookups in flight and later ones miss until fills arrive. Invalidation
+messages are processed and reported done in the same way while the L2 is disabled.
+
 Slot admission and the acknowledgment bound
 -------------------------------------------
 
-The ring holds four messages. The controller grants slots in order of request
-arrival. Requests that arrive in the same cycle are granted round robin among
-themselves. With this rule a request waits only for requests that arrived before
-it, and each issuer has one shootdown in flight, so at most 15 requests are ahead of
-any request and it is admitted in the fourth wave at the latest. Plain round robin
-over issuers lets an issuer that has finished and fenced again overtake a waiting
-request, which then takes a fifth wave (about 73 cycles).
+The ring holds four messages. A slot is taken when it is granted and freed at the
+end of the last cycle of the lap, and a slot freed in a cycle can be granted again
+in the same cycle. In every cycle the free slots go to the waiting issuers in order
+of acceptance. Issuers accepted in the same cycle are ordered round robin from a
+pointer, which is 0 after reset and moves, after every cycle with an acceptance,
+to one past the first issuer of that cycle. With this rule a request waits only
+for requests that arrived before it, and each issuer has one shootdown in flight,
+so at most 15 requests are ahead of any request and it is admitted in the fourth
+wave at the latest. Plain round robin over issuers lets an issuer that has finished
+and fenced again overtake a waiting request, which then takes a fifth wave (about
+73 cycles).
+
+A granted message enters its home stage at the end of the grant cycle unless a
+message moves into that stage from upstream. It then waits for the first cycle in
+which the upstream stage is empty or holds a message in its last cycle. When both
+issuers of a stage wait, the one accepted first enters first. The wait is not
+bounded by the slot count, because messages admitted later can pass the home
+stage in the meantime.
 
 The worst case for an address fence with all sixteen cores fencing in the same cycle
-is built up in the table below. A wave holds its slots for the injection, the lap of
-11 cycles and the removal. The address lookup at the last slice includes one cycle
-of waiting behind a sweep read.
+is built up in the table below. It is the fence of issuer 0 when the round-robin
+pointer is at 1, so it is the last of its cycle, and its slices and walker pool are
+the last nodes of its lap.
 
 =====================================================  ========
 Step                                                   Cycles
 =====================================================  ========
-Fence request to the L1-pair node and slot request     1
-Slot grant                                             1
-Three earlier waves, 13 cycles each                    39
-Injection into the next empty stage                    1
-Lap                                                    11
-Address lookup at the last slice                       3
-Done collection and acknowledgment                     2
-**Total**                                              **58**
+Acceptance to the first grant cycle                    1
+Three earlier waves                                    37
+Grant to the home stage, three cycles waiting          4
+Home stage to the walker-pool node                     10
+Walker-pool done after the visit                       3
+Acknowledgment register                                1
+**Total**                                              **56**
 =====================================================  ========
 
-The total is within the 64-cycle bound. It is computed from the step costs above and
-must be measured on the ring RTL with eight walks in flight and all cores missing.
+The unit test fences from every core in one cycle, once for each position of the
+round-robin pointer, and reports the worst time from the request to the
+acknowledgment. The node delays and the results are given below. The ring does not
+depend on the translation load, which enters only through the done delays.
+
+=========  ===================  ==================  =============  =======
+Type       Slice done after     Pool done after     Worst          Bound
+=========  ===================  ==================  =============  =======
+Address    3 cycles             3 cycles            56 cycles      64
+By ASID    130 cycles           3 cycles            182 cycles     300
+=========  ===================  ==================  =============  =======
 
 Result checking
 ---------------
@@ -652,6 +982,17 @@ the cycle of the check. An invalidation that arrives in the cycle a request is s
 counts for that request. A node that runs out of descriptor storage treats every
 request older than the descriptor it drops as covered.
 
+Each node keeps one descriptor per issuer, because an issuer has one shootdown in
+flight. A descriptor is active from its arrival until the retire of its issuer, and a
+retired descriptor stays in place until the same issuer's next message arrives. Each
+holder keeps a watch set of descriptors: at the send it takes every active descriptor
+and any that arrives in that cycle, and every later arrival is added to it. A result
+is checked against the watched descriptors and the one arriving in the check cycle.
+When a new message overwrites a retired descriptor that a holder still watches, the
+holder's request counts as covered, which is the storage rule above. A dropped
+holder waits until every covering descriptor that was still active at the drop has
+retired, and then sends again.
+
 Coverage test
 ~~~~~~~~~~~~~
 
@@ -671,6 +1012,10 @@ every invalidation that covered it has retired. An MSHR re-dispatches a dropped 
 under the same rule. A request therefore never has two responses in flight, and an
 MSHR never holds one waiter twice.
 
+In the L1 a dropped result, a walk fault included, is neither written into the array
+nor completed, and the miss entry keeps its waiters. A retry response from the slice
+is not a result, and the request that follows it is a new send.
+
 Walker pool
 -----------
 
@@ -681,6 +1026,13 @@ was marked is left to the exclusive monitor, which fails it if the PTE was writt
 after the exclusive read. No A/D write is therefore issued after the acknowledgment
 by a walk that a covering invalidation marked, and a freed page-table page is never
 written.
+
+The marks are set at the end of the cycle in which the message arrives, and a walk
+accepted in that cycle is marked with it. Done for the issuer follows in the next
+cycle. A marked walk presents no further memory request, and its result, dropped, is
+returned at its next step. A result whose step falls in the arrival cycle is already
+dropped. A request that was presented to the memory port before the arrival cycle
+may still be accepted after it.
 
 A walk whose A/D exclusive fails up to the retry limit returns rewalk and the MSHR
 re-dispatches it. It is not a fault. A marked walk that reaches the limit returns as
@@ -707,6 +1059,8 @@ No  Rule
     sweep read has been applied.
 6   The L1 flash on arrival acts on the array as it was before the edge. A landing
     register drained in the arrival cycle is checked against the arriving message.
+    A lookup accepted in the arrival cycle does not hit an entry that the flash
+    removes, and it takes the miss path.
 ==  ===============================================================================
 
 Decisions
@@ -850,7 +1204,214 @@ walk-result check. Both reported an error.
 Register block
 ==============
 
-The register block holds the enables of the L2 lookups, each walk cache,
-hardware A/D update and fault logging, the A/D retry limit, the per-core
-domain masks, and the fault log. Its map is given with the register block.
-An access to an unmapped address completes with ``PSLVERR``.
+The register block is an APB4 slave with 32-bit registers at word addresses.
+It holds the enables of the L2 lookups, the three walk caches, hardware A/D
+update and fault logging, the A/D retry limit, the shootdown domain of every
+core, the fault log and the interrupt. Reserved bits read as zero and ignore
+writes. The block reset returns every register to its reset value and
+empties the fault log.
+
+APB transfers
+-------------
+
+Every transfer has one wait state. The request is captured in the setup
+phase and executed in the first access cycle, and ``s_apb_pready`` is high in
+the second access cycle together with ``s_apb_prdata`` and
+``s_apb_pslverr``. All three outputs come from flops. A write changes the
+register at the end of the first access cycle, so the new value is seen by
+the other units from the cycle in which ``s_apb_pready`` is high. Reads have
+no side effects.
+
+``s_apb_pready`` is low while reset is asserted and until the internal reset
+has ended. With the edges counted as in the section on clock and reset, a
+transfer whose setup phase is presented in the cycle after edge 2, or
+earlier, is captured at edge 3 and completes with ``s_apb_pready`` high in
+the cycle after edge 4. A transfer that is in progress when reset is asserted
+is void, and the master must start it again after reset.
+
+Byte strobes are honoured on every writable register. A byte lane whose
+``s_apb_pstrb`` bit is clear leaves the byte of a read-write register
+unchanged and acts as zeros on a write-one-to-clear or command register. A
+write with ``s_apb_pstrb`` zero completes without effect. A read must have
+``s_apb_pstrb`` zero, as APB4 requires. Of ``s_apb_pprot``, only bit 0
+(privileged) is checked, and bits 1 and 2 are ignored.
+
+A transfer completes with ``s_apb_pslverr`` high in the cases below. It then
+has no effect, and ``s_apb_prdata`` is zero. ``s_apb_prdata`` is also zero
+on every write.
+
+=====================================================  =====================================
+Case                                                   Addresses
+=====================================================  =====================================
+Address not in the register map                        every unlisted address, including
+                                                       addresses that are not word aligned
+Unprivileged access (``s_apb_pprot[0]`` low)           every address
+Write to a read-only register                          registers with access RO
+=====================================================  =====================================
+
+Register map
+------------
+
+The registers are listed below. Access types are RO (read only), RW (read
+and write), W1C (read, write one to clear) and WO (write only, reads as
+zero without error).
+
+======  ================  ======  ============  =================================================
+Offset  Name              Access  Reset         Contents
+======  ================  ======  ============  =================================================
+0x000   ``ID``            RO      0x53540001    magic number and register map version
+0x004   ``BUILD``         RO      build         ``N_CORES``, ``N_SLICES`` and ``N_WALKERS``
+0x010   ``CTRL``          RW      0x0000003F    unit enables
+0x014   ``AD_RETRY``      RW      0x00000010    A/D exclusive retry limit
+0x020   ``DOMAIN0``       RW      0x00000000    domains of cores 0 to 7
+0x024   ``DOMAIN1``       RW      0x00000000    domains of cores 8 to 15
+0x030   ``IRQ_STATUS``    W1C     0x00000000    interrupt status
+0x034   ``IRQ_ENABLE``    RW      0x00000000    interrupt enables
+0x040   ``LOG_STATUS``    RO      0x00000000    number of records in the fault log
+0x044   ``LOG_OVERFLOW``  RO      0x00000000    number of records dropped while the log was full
+0x048   ``LOG_CTRL``      WO      0x00000000    pop a record, clear the overflow count
+0x050   ``LOG_INFO``      RO      0x00000000    head record: cause, access, requester, virt
+0x054   ``LOG_CONTEXT``   RO      0x00000000    head record: ASID and VMID
+0x058   ``LOG_VPN_LO``    RO      0x00000000    head record: page number bits 31 to 0
+0x05C   ``LOG_VPN_HI``    RO      0x00000000    head record: page number bits 37 to 32
+0x060   ``LOG_GPA_LO``    RO      0x00000000    head record: guest-physical address bits 31 to 0
+0x064   ``LOG_GPA_HI``    RO      0x00000000    head record: guest-physical address bits 55 to 32
+======  ================  ======  ============  =================================================
+
+The fields of every register are given below. The access type of a field is
+that of its register. For ``BUILD`` the reset value is the build parameter
+itself (0x00080410 in the default build).
+
+================  =======  ==================  ======  ===========================================
+Register          Bits     Field               Reset   Meaning
+================  =======  ==================  ======  ===========================================
+``ID``            31:16    ``MAGIC``           0x5354  identifies the block
+``ID``            15:0     ``VERSION``         0x0001  register map version
+``BUILD``         4:0      ``CORES``           build   ``N_CORES``
+``BUILD``         10:8     ``SLICES``          build   ``N_SLICES``
+``BUILD``         19:16    ``WALKERS``         build   ``N_WALKERS``
+``CTRL``          0        ``L2_EN``           1       L2 lookups and fills
+``CTRL``          1        ``VS_CACHE_EN``     1       VS-stage non-leaf walk cache
+``CTRL``          2        ``G_CACHE_EN``      1       G-stage non-leaf walk cache
+``CTRL``          3        ``PTP_CACHE_EN``    1       guest page-table page cache
+``CTRL``          4        ``HW_AD_EN``        1       hardware update of A and D
+``CTRL``          5        ``LOG_EN``          1       fault logging
+``AD_RETRY``      7:0      ``LIMIT``           16      failed exclusive writes before a rewalk
+``DOMAIN0``       4n+3:4n  ``CORE<n>``         0       domain of core n, n = 0 to 7
+``DOMAIN1``       4n+3:4n  ``CORE<8+n>``       0       domain of core 8 + n, n = 0 to 7
+``IRQ_STATUS``    0        ``RECORD``          0       set when a record is written into the log
+``IRQ_STATUS``    1        ``OVERFLOW``        0       set when a record is dropped
+``IRQ_ENABLE``    0        ``RECORD``          0       enables ``IRQ_STATUS.RECORD``
+``IRQ_ENABLE``    1        ``OVERFLOW``        0       enables ``IRQ_STATUS.OVERFLOW``
+``LOG_STATUS``    3:0      ``COUNT``           0       records in the log, 0 to 8
+``LOG_OVERFLOW``  15:0     ``COUNT``           0       dropped records, saturating at 65,535
+``LOG_CTRL``      0        ``POP``             0       1 removes the head record
+``LOG_CTRL``      1        ``CLEAR_OVERFLOW``  0       1 clears ``LOG_OVERFLOW``
+``LOG_INFO``      1:0      ``CAUSE``           0       ``sst_log_cause_e`` of the record
+``LOG_INFO``      2        ``IMPLICIT``        0       fault taken on an implicit G-stage access
+``LOG_INFO``      5:4      ``ACCESS``          0       ``sst_access_e`` of the request
+``LOG_INFO``      12:8     ``REQUESTER``       0       L1 that requested the walk
+``LOG_INFO``      16       ``VIRT``            0       the walk was two-stage
+``LOG_INFO``      31       ``VALID``           0       the log is not empty
+``LOG_CONTEXT``   15:0     ``ASID``            0       ASID of the walk
+``LOG_CONTEXT``   29:16    ``VMID``            0       VMID of the walk
+``LOG_VPN_LO``    31:0     ``VPN``             0       page number bits 31 to 0
+``LOG_VPN_HI``    5:0      ``VPN``             0       page number bits 37 to 32
+``LOG_GPA_LO``    31:0     ``GPA``             0       guest-physical address bits 31 to 0
+``LOG_GPA_HI``    23:0     ``GPA``             0       guest-physical address bits 55 to 32
+================  =======  ==================  ======  ===========================================
+
+Enables
+-------
+
+Every field of ``CTRL`` and ``AD_RETRY`` drives the matching field of
+``sst_cfg_t`` directly, and its reset value is that of ``CFG_RESET``. A
+change affects traffic in flight as listed below.
+
+========================  ================================================================
+Field                     Effect of a change
+========================  ================================================================
+``L2_EN`` cleared         Every slice entry is invalidated, no lookup hits and no fill is
+                          written from the next cycle, so every miss walks. Walks in
+                          flight complete and answer their requests.
+``L2_EN`` set             The slices start empty and fill from walks that end after the
+                          write.
+``*_CACHE_EN`` cleared    A cleared enable empties that walk cache, and it misses and
+                          takes no inserts from then on. A walk in progress can use the
+                          cache in the step in which the write lands, and either outcome
+                          is correct.
+``HW_AD_EN``              Takes effect for walks that start after the write. A walk in
+                          progress can see either value at its remaining steps. L1
+                          lookups accepted after the write use the new value.
+``LOG_EN``                Gates records as they reach the register block. Records
+                          already in the log stay there.
+``AD_RETRY.LIMIT``        Compared at each failed exclusive write, so a walk in progress
+                          uses the new limit from its next failure. Values 0 and 1 both
+                          release the walker after the first failure.
+========================  ================================================================
+
+Shootdown domains
+-----------------
+
+Every core has a 4-bit domain number, and a core's shootdowns reach the L1
+pairs of exactly the cores whose domain number equals its own, itself
+included. After reset every core is in domain 0, so every shootdown reaches
+every core. Fields of cores at or above ``N_CORES`` read as zero and ignore
+writes. The destination sets on ``regs_ring_dest`` are updated at the clock
+edge that completes the APB write. Slices and the walker pool act on every
+shootdown regardless of domain.
+
+The ring takes the destination set when it admits a fence, so a domain write
+never changes a fence in flight. It applies to fences admitted after the
+write. Entries that a moved core cached under its old domain are not flushed
+by the change, so software must fence the moved core's translations after
+moving it.
+
+Fault log
+---------
+
+The fault log is a FIFO of eight records written by the walker pool, at most
+one per cycle, while ``CTRL.LOG_EN`` is set. A record is written into the log
+two cycles after the pool presents it. The record causes are listed below.
+
+======  ==================  ===========================================================
+Code    Cause               Event
+======  ==================  ===========================================================
+0       ``LOG_PAGE``        a walk ended in a page fault
+1       ``LOG_GUEST_PAGE``  a walk ended in a guest-page fault
+2       ``LOG_ACCESS``      a walk ended in an access fault
+3       ``LOG_AD_RETRY``    an A/D update reached the retry limit and the page is walked
+                            again
+======  ==================  ===========================================================
+
+``REQUESTER`` is the L1 of the request that the walk was made for. Its core
+is ``REQUESTER`` / 2, and an even number is the instruction TLB and an odd
+number the data TLB. ``VPN`` is the page number of the request's address,
+which is a guest-physical page when the VS stage is Bare. ``GPA`` is the
+faulting guest-physical address of a guest-page fault and carries no
+meaning for the other causes.
+
+Software reads the head record in ``LOG_INFO`` to ``LOG_GPA_HI`` in any order
+and as often as needed, then writes ``LOG_CTRL.POP`` to remove it. While the
+log is empty the record registers read as zero, so ``LOG_INFO.VALID`` is
+low, and a pop has no effect. A record that arrives while the log is full is
+dropped. It increments ``LOG_OVERFLOW``, which saturates, and sets
+``IRQ_STATUS.OVERFLOW``. A record that arrives in the cycle in which a pop
+takes effect on a full log is also dropped. The walker pool is never stalled
+by the log.
+
+Permission faults that an L1 finds when it checks a request against a
+translation are not logged. The walk result is shared by every request merged
+on the page, and the L1 checks each of them against it, so the walk never sees
+these faults. Non-canonical addresses are answered on the hit channel and are
+not logged either.
+
+Interrupt
+---------
+
+``fault_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set
+together with its bit in ``IRQ_ENABLE``. A status bit is set by its event and
+cleared by writing one to it. An event in the same cycle as the clearing
+write wins, so no event is lost. ``fault_irq`` rises in the cycle in which
+the record appears in the log. A handler clears ``IRQ_STATUS`` and then pops records
+until ``LOG_STATUS.COUNT`` is zero.
