@@ -40,9 +40,7 @@ hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-# The generic ABC pass is skipped, because the liberty mapping below redoes
-# it and it took over twenty minutes on the L2 slice.
-synth -flatten -noabc -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
 renames -wire
