@@ -353,14 +353,23 @@ module sst_l1_miss_queue
 
         // The first stage is checked before the final GPA is translated, so a
         // waiter that its own VS-stage leaf denies takes the page fault.
-        if (drain_final_guest_fault && sst_check_access(
+        if (drain_final_guest_fault && (sst_check_access(
                 tag_attr_q[tag], drain_host_ctx, drain_result.leaf
-            ) != FAULT_NONE) begin
+            ) != FAULT_NONE || (!cfg.hw_ad_enable && !sst_ad_ok(
+                tag_attr_q[tag].access, drain_host_ctx, drain_result.leaf
+            )))) begin
           verdict = FAULT_PAGE;
         end
       end else begin
         verdict = sst_check_access(tag_attr_q[tag], drain_ctx, drain_result.leaf);
-        if (verdict == FAULT_NONE && !sst_ad_ok(
+
+        // Without hardware updates a missing VS-stage A or D bit faults before
+        // the final GPA is translated, so it wins over a G-stage denial.
+        if (verdict == FAULT_GUEST_PAGE && !cfg.hw_ad_enable && !sst_ad_ok(
+                tag_attr_q[tag].access, drain_host_ctx, drain_result.leaf
+            )) begin
+          verdict = FAULT_PAGE;
+        end else if (verdict == FAULT_NONE && !sst_ad_ok(
                 tag_attr_q[tag].access, drain_ctx, drain_result.leaf
             )) begin
           if (cfg.hw_ad_enable) begin

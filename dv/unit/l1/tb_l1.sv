@@ -310,6 +310,8 @@ module tb_l1
     first_stage      = ctx;
     first_stage.virt = 1'b0;
     if (model_verdict(attr, first_stage, result.leaf) == FAULT_PAGE) return FAULT_PAGE;
+    // without hardware updates a missing VS-stage A or D faults in the first stage
+    if (!cfg.hw_ad_enable && !s1_ad_pass(attr.access, ctx, result.leaf)) return FAULT_PAGE;
     return FAULT_GUEST_PAGE;
   endfunction
 
@@ -960,7 +962,10 @@ module tb_l1
           verdicts[tag] = walk_fault_verdict(tag_attr[tag], groups[index].ctx, result);
         end else begin
           verdicts[tag] = model_verdict(tag_attr[tag], groups[index].ctx, result.leaf);
-          if (verdicts[tag] == FAULT_NONE) begin
+          if (verdicts[tag] == FAULT_GUEST_PAGE && !cfg.hw_ad_enable
+              && !s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf)) begin
+            verdicts[tag] = FAULT_PAGE;
+          end else if (verdicts[tag] == FAULT_NONE) begin
             bit s1_pass;
             bit g_pass;
             s1_pass = s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf);
