@@ -3,14 +3,14 @@
 Seedsnipe-TLB is a two-stage address-translation subsystem for a cluster of
 RV64 cores running under a hypervisor: RISC-V Sv39 and Sv48, and VS-stage
 Sv39/Sv48 over G-stage Sv39x4/Sv48x4. It has two single-cycle L1 TLBs per
-core, a sliced shared L2 TLB, a pool of page-table walkers behind one AXI4
-master port, and (not yet built) a shootdown ring and an APB4 register block,
-all on one clock.
+core, a sliced shared L2 TLB, a pool of page-table walkers with three walk
+caches behind one AXI4 master port, a shootdown ring with walk-epoch
+squashing, and an APB4 register block, all on one clock.
 
 ```
    core 0 .. N_CORES-1 (instruction and data lookup ports, fence port)
       |            |                                  |
-  +--------+  +--------+                              |
+  +--------+  +--------+                              | fence request, ack
   | L1 I   |  | L1 D   |  x N_CORES   48 entries,     |
   | TLB    |  | TLB    |              4 miss entries  |
   +--------+  +--------+                              |
@@ -20,57 +20,89 @@ all on one clock.
   | request crossbar: hash, round robin, credits, |   |
   | lookup and completion lanes                   |   |
   +-----------------------------------------------+   |
-      |            |            |            |        |
+      |            |            |            |        v
   +--------+  +--------+  +--------+  +--------+  +------------------+
   | L2     |  | L2     |  | L2     |  | L2     |  | shootdown ring   |
-  | slice 0|  | slice 1|  | slice 2|  | slice 3|  | (not yet built)  |
-  +--------+  +--------+  +--------+  +--------+  +------------------+
-      |   walk requests and results    |
+  | slice 0|  | slice 1|  | slice 2|  | slice 3|  | 4 slots, 11-cycle|
+  | + inval|  | + inval|  | + inval|  | + inval|  | lap, a node per  |
+  | engine |  | engine |  | engine |  | engine |  | L1 pair, slice   |
+  +--------+  +--------+  +--------+  +--------+  | and walker pool  |
+      |   walk requests and results    |          +------------------+
   +-----------------------------------------------+   +--------------+
-  | walker pool: N_WALKERS contexts, one step     |   | APB4 regs    |
-  | pipeline, A/D exclusive updates               |   | (not yet     |
-  +-----------------------------------------------+   |  built)      |
+  | walker pool: N_WALKERS contexts, one step     |   | APB4 regs:   |
+  | pipeline, VS, G and guest page-table page     |   | enables,     |
+  | walk caches, A/D exclusive updates            |-->| fault log,   |
+  +-----------------------------------------------+   | domains, IRQ |
       |                                               +--------------+
   +-----------------------------------------------+
   | AXI4 master: 64-bit data, 2 IDs per walker    |
   +-----------------------------------------------+
 ```
 
-The interface specification is `doc/interface.rst`, and the design review
-table is `doc/design_review.rst`.
+The interface specification is `doc/interface.rst`, the design review table
+is `doc/design_review.rst`, and the register header for software is
+`sw/sst_regs.h`.
 
 ## Features
 
-Built and tested:
-
 - L1 TLB (`rtl/l1`): 48 entries in flops, fully associative, 4 KiB to
-  512 GiB pages, lookup split over the request and response cycles, one
-  lookup every cycle, VS-stage permission faults on the hit channel, G-stage
-  faults and D-clear stores down the miss path, four miss entries with
-  same-page merging, retry when full, per-request permission checks at
-  completion, re-send of requests needing an A/D update, tag-vector
-  completions, flash invalidation by every fence type (driven only by the
-  unit test until the ring exists).
-- Request crossbar (`rtl/xbar`): slice hash on the 2 MiB page and VMID
-  (constant table for three slices), one request port per L1 and slice,
-  same-cycle round-robin grant, lookup and multicast completion lanes.
+  512 GiB pages, one lookup every cycle on every port, VS-stage permission
+  faults on the hit channel, G-stage faults and D-clear stores down the miss
+  path, four miss entries with same-page merging, per-request permission
+  checks at completion. As a ring node it flash-invalidates on arrival (an
+  arriving invalidation wins over a fill in the same cycle) and drops a
+  landed response that an invalidation covered since its send, re-sending
+  after the retire.
+- Request crossbar (`rtl/xbar`): slice hash on the 2 MiB page and VMID, one
+  request port per L1 and slice, round-robin grant, lookup and multicast
+  completion lanes.
 - L2 slice (`rtl/l2`): 4 KiB array of 128 sets by 8 ways and superpage banks
-  of 32/16/16 sets by 4 ways behind 1R1W RAM wrappers, placement by
-  first-stage leaf size, a 32-entry context table keyed by mode, root, VMID
-  and G-stage root, a three-cycle lookup, 16 MSHRs merging misses of any L1,
-  retry when full, rewalk after an A/D retry limit, fills forwarded to a
-  lookup of the same set.
-- Walker pool (`rtl/walker`): `N_WALKERS` walk contexts sharing one step
-  pipeline, Sv39 and Sv48 single-stage walks, G-stage-only Sv39x4 and Sv48x4
-  walks, and nested VS-stage over G-stage walks of up to 24 reads, with every
-  page size, the fault classes of the interface specification, implicit
-  G-stage faults, and A/D updates by exclusive read-modify-write with re-read
-  and retry (a walk that reaches the retry limit is walked again, not
-  faulted).
+  behind 1R1W RAM wrappers, a 32-entry context table, a three-cycle lookup,
+  16 MSHRs merging misses of any L1. Its invalidation engine keeps duplicate
+  tags (two sets per row), serves an address fence with one read, runs one
+  shared ASID sweep at one read every second cycle, and clears VM-scoped
+  types in one cycle by context tag. A hit on an entry that an active
+  invalidation covers is answered as a miss, and walk results are checked
+  by walk epoch at the MSHR.
+- Walker pool (`rtl/walker`): `N_WALKERS` contexts sharing one step
+  pipeline, single-stage, G-stage-only and nested walks of up to 24 reads,
+  A/D updates by exclusive read-modify-write with retry. Three walk caches
+  (64-entry VS-stage non-leaf, 64-entry G-stage non-leaf, 32-entry guest
+  page-table page) with per-cache enables. As a ring node it marks every walk
+  a message may cover (a marked walk makes no further memory access and
+  returns dropped), clears the walk caches per the node action table and
+  drops a cache insert that a covering invalidation overlapped. Faults and
+  A/D retry-limit events are sent to the fault log.
 - AXI4 port (`rtl/axi`): two IDs per walker, single-beat reads and exclusive
   writes, out-of-order read returns, SLVERR/DECERR and missing EXOKAY
   reported as errors.
+- Shootdown ring (`rtl/ring`): two nodes per register stage, never stalls,
+  four slots granted in order of request arrival, per-issuer done collection,
+  acknowledgment and retire broadcast, destination sets from the shootdown
+  domains. `sst_walk_epoch` keeps one descriptor per issuer and a watch set
+  per request holder at the L1 miss entries, slice MSHRs and walk contexts.
+- Register block (`rtl/regs`): APB4 slave with one wait state, L2 and
+  walk-cache enables, hardware A/D enable, A/D retry limit, an 8-record fault
+  log with overflow count, a level interrupt with enable and write-one-to-clear
+  status, per-core shootdown domains, and an identification register with the
+  build parameters.
 - Murphi models of the shootdown protocol (`model/`), run by `make model`.
+
+### Register summary
+
+The register map is specified in `doc/interface.rst` (Register block) and
+defined for software in `sw/sst_regs.h`.
+
+| Offset        | Register                  | Access | Contents                                             |
+|---------------|---------------------------|--------|------------------------------------------------------|
+| 0x000         | ID                        | RO     | magic 0x5354, version                                |
+| 0x004         | BUILD                     | RO     | cores, slices, walkers                               |
+| 0x010         | CTRL                      | RW     | L2, VS cache, G cache, PTP cache, hardware A/D, log enables |
+| 0x014         | AD_RETRY                  | RW     | A/D exclusive retry limit (reset 16)                 |
+| 0x020, 0x024  | DOMAIN0, DOMAIN1          | RW     | 4-bit shootdown domain per core                      |
+| 0x030, 0x034  | IRQ_STATUS, IRQ_ENABLE    | W1C/RW | record and overflow interrupt                        |
+| 0x040 - 0x048 | LOG_STATUS, LOG_OVERFLOW, LOG_CTRL | RO/RO/WO | record count, dropped records, pop       |
+| 0x050 - 0x064 | LOG_INFO .. LOG_GPA_HI    | RO     | head record: cause, requester, context, VPN, GPA     |
 
 ## Building and testing
 
@@ -80,74 +112,118 @@ The test command is:
 make ci
 ```
 
-`.ci/run` installs what is missing, runs `make ci` and prints the tally.
-Other targets:
+`.ci/run` installs what is missing, runs `make ci` with one job per core and
+prints the tally. CI runs lint, elaboration, every unit and top-level test,
+and the 30 mutant rows one by one. Other targets:
 
-| Target       | What it runs                                                        |
-|--------------|---------------------------------------------------------------------|
-| `lint`       | Verilator `-Wall` and slang on the default and smallest builds      |
-| `elab`       | Yosys reads the default build: no latch, loop, undriven or multiply driven net |
-| `test`       | unit tests and top-level tests                                      |
-| `mutants`    | every row of `dv/mutants/table.tsv` (deliberate test bugs)          |
-| `model`      | both Murphi models with rumur (outside CI)                          |
-| `timing-l1`  | Yosys synthesis of the L1 TLB to ASAP7 and setup timing at the slow corner (outside CI) |
+| Target         | What it runs                                                        |
+|----------------|---------------------------------------------------------------------|
+| `lint`         | Verilator `-Wall` and slang on the builds default, small, slices3 and odd |
+| `elab`         | Yosys reads every build: no latch, loop, undriven or multiply driven net |
+| `test`         | unit tests and top-level tests (`top-<build>-<test>`)               |
+| `mutants`      | every row of `dv/mutants/table.tsv` (deliberate test bugs)          |
+| `model`        | both Murphi models with rumur (outside CI)                          |
+| `synth`        | Yosys synthesis of each unit to ASAP7 and OpenSTA setup timing at the slow corner (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and rumur
-for the models.
+The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2),
+slices3 (16, 3, 8) and odd (10, 2, 5). The tools are Verilator 5.052,
+slang, Yosys with `read_slang`, OpenSTA and rumur.
 
 ## Measured results
 
-The figures below were printed by the top-level tests of `make test`
-(target names `top-<build>-<test>`), on the default build unless stated.
+The figures below were printed by the named targets on the default build
+unless stated.
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 63,189 hits; every hitting port accepted a lookup in at least 1999 of 2000 cycles | `top-default-measure_l1_hit` |
+| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 62,900 hits; every hitting port accepted a lookup in at least 1,999 of 2,000 cycles | `top-default-measure_l1_hit` |
+| L1 hits during shootdowns | one per cycle | at least 1,998 hits on every port in 2,000 cycles while 654 fences were acknowledged | `top-default-ring_hit_every_cycle_fences` |
 | L2 hit, idle crossbar | exactly 6 cycles | 6 cycles in 24 of 24 samples (default and 3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 36 (default, 4,668 samples), 34 (3 slices, 4,050 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 34 (default, 4,467 samples), 32 (3 slices, 3,903 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
 | L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 125 (default and 3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L1 TLB setup slack, ASAP7 slow corner (WC), 2.5 ns, port delays of the interface, before placement | no negative slack | +79.9 ps worst, 60,964 cells, 8,446 um2 | `timing-l1` |
-| Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
-| Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error | `make model` |
+| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 26 (7,011 samples, 231 fences) | `top-default-ring_l2_hit_during_fences` |
+| Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 54 (10 cores, 2 slices: 26) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| By-ASID shootdown, same case | at most 300 cycles from the request | worst 173 (10 cores, 2 slices: 152) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
+| Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 15 | `top-default-ring_axi_stall_fence` |
+| Address shootdown, ring alone with slices and pool done 3 cycles after the visit | at most 64 cycles | worst 56 | `unit-ring` |
+| Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.03 warm, 17.42 with the walk caches disabled (small build: 2.01 and 17.42) | `top-default-measure_walk_reads`, `top-small-measure_walk_reads` |
+| Unit setup slack before placement, ASAP7 slow corner, 2.5 ns, port delays of the specification | at least 250 ps on every path group | regs +887 ps (7,058 cells), ring +939 ps (18,018 cells); axi -147 ps, xbar -999 ps, l1 +108 ps, walker pool -461 ps (failing, see known issues); slice not finished | `synth-regs`, `synth-ring`, `synth-axi`, `synth-xbar`, `synth-l1`, `synth-pool`, `synth-slice` |
+| Murphi message model | no error, no deadlock | 5,495,242 states, no error (models unchanged, not re-run since) | `make model` |
+| Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error (models unchanged, not re-run since) | `make model` |
 
 ## Known issues
 
-Features not yet built:
-
-- Shootdown ring, walk epochs and the slice invalidation engine. The fence
-  ports never accept a fence, so `top-default-fence_shootdown` fails and is
-  listed in `dv/tests/known_failures.txt`. The second invariant of the
-  scoreboard is armed only in that test. The directed tests that the Murphi
-  models produced (`ring_miss_sent_behind_fence`,
-  `ring_walk_result_after_retire`, `ring_ad_write_after_ack`,
-  `ring_superpage_va_fence_other_page`, `ring_walk_cache_insert_race`,
-  `ring_slice_done_after_clear`, `l1_miss_sent_in_arrival_cycle`,
-  `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`; the
-  tenth, `slice_fill_in_read_cycle`, is exercised by the fill-forwarding cases
-  of `unit-l2`) and the
-  ring tests of design review rows R2, R3, R6, R7, R9, S1, S4 and S6 are not
-  written yet. No test has an invalidation arriving in the same cycle as a
-  walk's last PTE.
-- Register block. Every APB access completes with `PSLVERR`, `fault_irq`
-  stays low, the reset values of the enables and of the A/D retry limit (16)
-  are used, and the retry-limit event is not logged. No test drives APB,
-  disables hardware A/D or the L2 at the top level, or reads the fault log.
-  No C register header exists yet.
-- Walk caches, so warm two-stage misses still read every level.
-- Coverage, formal proofs and the Spike cross-check are not set up.
-- Mutant rows exist only for the five units that are built (15 of 30).
-
-Requirement conflicts and open points:
+Requirement conflicts and misses:
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other
   request waiting for the same slice. With one lookup per slice per cycle the
   second to fourth miss of one L1 at one slice can wait longer, and the
   specification states a general bound of 40 cycles per earlier waiting
   request of that L1.
-- Timing has been checked for the L1 TLB alone, before placement, setup only
-  at the slow corner, with ideal clocks and no wire load. No synthesis or
-  timing run of the other units or of the whole block has been made, and no
-  layout.
-- The top-level tests are compiled at `-O0` to keep the build time of the
-  default build down. `.ci/run` still takes about 16 minutes on this machine,
-  above the ten minutes aimed at.
+- Timing (`make synth`, one attempt, before placement, setup only). These
+  paths fail the 250 ps margin and are not fixed yet:
+  - crossbar, -999 ps: the 32-way arbiter and request mux run from
+    `l1_xbar_req_valid` to `xbar_slice_req` with no flop, and the unit
+    budgets give such a path no time. Whether the whole path from the L1
+    miss-queue flops to the slice request register fits 2.5 ns is not known
+    yet. A register per slice lane would cost one cycle of the 6-cycle L2
+    hit unless a cycle is found elsewhere on the path.
+  - walker pool, -461 ps and -80 ps: `pool_slice_walk_ready` is the
+    arbiter grant, and the granted walk feeds allocation and the epoch watch
+    sets in the same cycle.
+  - AXI port, -147 ps: `axi_pool_req_ready` depends on the request's write
+    bit.
+  - L1 TLB, +108 ps from `cfg` to the hit response and +125 ps from the
+    ring message to the entry valid bits.
+  The L2 slice synthesis did not finish within the session, the full top
+  has not been synthesized (too large for this machine in one run), hold is
+  not checked, and no layout has been made.
+
+Features and checks not yet done:
+
+- Coverage, formal proofs (MSHR merging, acknowledgment bound) and the Spike
+  cross-check are not set up. `make pnr` does not exist yet.
+- Mutant row 26 survives and is waived as equivalent: its constant is the
+  global bit of the walk-cache lookup key, which no logic reads. An eqy run
+  was stopped unfinished with every partition it reached proved equivalent.
+  It is listed in `dv/tests/known_failures.txt`.
+
+Failing tests:
+
+- `top-odd-ring_bound_all_cores` fails on the 10-core, 2-slice build: two
+  hit-channel responses during the simultaneous fences disagree with the
+  reference model (a fetch answered with a page fault where the model
+  translates it, and a store answered by a 512 GiB entry where the model
+  faults). It passes on the default build. The cause is not found yet, and
+  a stale or wrong L1 entry on that build cannot be ruled out. It is listed
+  in `dv/tests/known_failures.txt`.
+
+Weaknesses found while testing:
+
+- The walker pool guards a walk-cache insert twice (walk marking and the
+  epoch check), and the unit test cannot see the loss of either guard alone.
+  Likewise the L1's same-cycle fill check is redundant with the drain drop.
+- At the top level, `slice_walk_result_in_arrival_cycle` cannot force the
+  fill to replace an entry that the duplicate-tag read sees. It sweeps the
+  arrival timing, and the exact case is covered in `unit-l2`.
+- When an issuer fences again, every request that still watches its old,
+  retired descriptor is dropped, covered or not. This is the specified
+  storage rule, and it causes extra walks under heavy fencing.
+- A guest page-table page that is writable with D clear never enters the
+  guest page-table page cache.
+- Not tested at the top level: the fault-log overflow counter saturating at
+  65,535 (unit test only) and a change of the hardware A/D enable under
+  traffic. The random tests keep every core in one shootdown domain, and only
+  `regs_domains` splits them.
+- Top-level tests seed the design's random initial state with the test's own
+  seed, and a testbench bookkeeping bug that hung every test on some seeds
+  was fixed. Other seeds have been run only by hand, on the small build.
+
+CI:
+
+- `.ci/run` on this machine took 30 minutes for 145 checks (lint and
+  elaboration of four builds, 11 unit tests, 92 top-level runs on four
+  builds, 30 mutant rows), while a synthesis run shared the machine. That is
+  above the ten-minute aim. The top-level builds compile at `-O0`, and every
+  check runs side by side with one job per core.
