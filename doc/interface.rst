@@ -194,6 +194,31 @@ APB                                         50 %       5 %        50 %        2 
 ``rst_n``                                   none       none       n/a         n/a
 ==========================================  =========  =========  ==========  ==========
 
+Unit port budget
+----------------
+
+Units are synthesized and timed one at a time, so every port between units
+also carries a budget. A signal that leaves a flop, or a flop and one gate,
+gives its driving unit 30 % of the period and its receiving unit 70 %. Two
+paths cross a unit within one cycle by design, and their budgets are split
+along the path as the table below gives. No other path may pass from an input
+of a unit to one of its outputs in the same cycle. Minimum delays are 5 % on
+unit inputs and 0 % on unit outputs, because both ends are flops of the block.
+
+==========================================  ========  ========  ========
+Path                                        Driver    Crossbar  Receiver
+==========================================  ========  ========  ========
+flop-driven port between two units          30 %      n/a       70 %
+new miss: L1 to crossbar to slice           30 %      45 %      25 %
+grant: L1 request to crossbar to L1         30 %      45 %      25 %
+response: slice to crossbar to L1 landing   30 %      35 %      35 %
+==========================================  ========  ========  ========
+
+The new-miss path is cycle 1 of the idle L2 hit (see Latency), in which the
+L1 presents a new miss, the slice arbiter grants it and the slice registers
+it. The unit timing must leave 250 ps of setup slack before placement on
+every path, to hold for the wire load and clock skew that placement adds.
+
 Encodings
 =========
 

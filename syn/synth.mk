@@ -42,6 +42,9 @@ SYN_PARAMS_l1    := -G N_SLICES=4
 SYN_PARAMS_pool  := -G N_SLICES=4 -G N_WALKERS=8
 SYN_PARAMS_slice :=
 
+# ABC delay target in ps, the period unless a unit sets its own
+SYN_ABC_DELAY_DEFAULT := 2500
+
 SYN_CHECKS := $(addprefix synth-,$(SYN_UNITS))
 
 .PHONY: synth synth-table timing-l1 sim-ram-macros $(SYN_CHECKS)
@@ -87,6 +90,7 @@ $(SYN_CHECKS): synth-%:
 	done
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_PERIOD=2500 \
+	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_$*),$(SYN_ABC_DELAY_DEFAULT)) \
 	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
 	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
 	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \

@@ -10,6 +10,7 @@ set libs     $::env(SYN_LIBS)
 set macros   $::env(SYN_MACRO_LIBS)
 set seq_lib  $::env(SYN_SEQ_LIB)
 set period   $::env(SYN_PERIOD)
+set delay    $::env(SYN_ABC_DELAY)
 
 set lib_args {}
 foreach lib $libs {
@@ -59,8 +60,10 @@ puts $constr "set_load 3.898"
 close $constr
 
 # Yosys's own delay script is used, because the flow's speed script did not
-# finish within twenty minutes on the 48-entry array.
-abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period
+# finish within twenty minutes on the 48-entry array. ABC sees neither port
+# delays nor flops, so a unit whose ports carry a short share is mapped to a
+# delay target below the period.
+abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $delay
 
 splitnets
 opt_clean -purge
