@@ -28,7 +28,8 @@ proc port_delays {direction pattern max_share min_share} {
     set_input_delay -clock clk -min [expr {$min_share * $::period}] $ports
   } else {
     set_output_delay -clock clk -max [expr {$max_share * $::period}] $ports
-    set_output_delay -clock clk -min [expr {$min_share * $::period}] $ports
+    # a receiver's hold need is a negative minimum output delay
+    set_output_delay -clock clk -min [expr {-$min_share * $::period}] $ports
   }
 }
 
@@ -38,17 +39,17 @@ proc port_delays {direction pattern max_share min_share} {
 # Ports between units exist only when one unit is timed alone. The shares
 # follow the unit port budget of the interface specification. A port driven
 # from a flop gives its driver 30 % and its receiver 70 %. Minimum delays are
-# one clock-to-q (5 %) in and none out, because both sides are flops inside
-# the block. Later commands override earlier ones on the same port, so the
+# the fastest clock-to-q of the library at the fast corner (1.5 %, about
+# 38 ps) in and none out, because both sides are flops inside the block. Later commands override earlier ones on the same port, so the
 # block ports are constrained after these.
-port_delays in  cfg*       0.30 0.05
-port_delays in  ring_*     0.30 0.05
-port_delays in  regs_*     0.30 0.05
-port_delays in  slice_*    0.30 0.05
-port_delays in  pool_*     0.30 0.05
-port_delays in  axi_*      0.30 0.05
-port_delays in  xbar_*     0.30 0.05
-port_delays in  l1_*       0.30 0.05
+port_delays in  cfg*       0.30 0.015
+port_delays in  ring_*     0.30 0.015
+port_delays in  regs_*     0.30 0.015
+port_delays in  slice_*    0.30 0.015
+port_delays in  pool_*     0.30 0.015
+port_delays in  axi_*      0.30 0.015
+port_delays in  xbar_*     0.30 0.015
+port_delays in  l1_*       0.30 0.015
 port_delays out regs_*     0.70 0.00
 port_delays out ring_*     0.70 0.00
 port_delays out *_ring_*   0.70 0.00
@@ -62,15 +63,15 @@ port_delays out l1_*       0.70 0.00
 # crossbar to arbitrate and select it, and the slice to register it. The L1
 # gets 30 %, the crossbar 45 % and the slice 25 %. The grant returns to the L1
 # in the same cycle, which leaves it 25 % to update its port.
-port_delays in  xbar_slice_*      0.75 0.05
+port_delays in  xbar_slice_*      0.75 0.015
 port_delays out xbar_slice_*      0.25 0.00
-port_delays in  xbar_l1_req_ready 0.75 0.05
+port_delays in  xbar_l1_req_ready 0.75 0.015
 port_delays out xbar_l1_req_ready 0.25 0.00
 
 # A response leaves a slice flop, is steered by the crossbar and lands in an
 # L1 miss entry in the same cycle. The slice gets 30 %, the crossbar and the
 # L1 35 % each.
-port_delays in  xbar_l1_land*     0.65 0.05
+port_delays in  xbar_l1_land*     0.65 0.015
 port_delays out xbar_l1_land*     0.35 0.00
 
 # -----------------------------------------------------------------------------

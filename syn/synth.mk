@@ -12,6 +12,13 @@ WC_LIB_NAMES := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 
+# fast corner for hold, used when every library is present
+BC_LIB_NAMES := $(subst _SS_,_FF_,$(WC_LIB_NAMES))
+BC_LIB_FOUND := $(foreach lib,$(BC_LIB_NAMES),$(firstword $(wildcard $(ASAP7_LIBS)/$(lib).lib.gz $(ASAP7_LIBS)/$(lib).lib)))
+ifneq ($(words $(BC_LIB_FOUND)),$(words $(BC_LIB_NAMES)))
+BC_LIB_NAMES :=
+endif
+
 # 1R1W register-file macros behind sst_ram_1r1w
 MACRO_NAMES  := fakeregfile_128x64 \
                 fakeregfile_64x64 \
@@ -42,12 +49,15 @@ SYN_PARAMS_l1    := -G N_SLICES=4
 SYN_PARAMS_pool  := -G N_SLICES=4 -G N_WALKERS=8
 SYN_PARAMS_slice :=
 
+# Submodules mapped one at a time (name prefixes), by default none
+SYN_KEEP_slice := sst_l2_array sst_inval_engine sst_l2_mshr sst_l2_ctx_table
+
 # ABC delay target in ps, the period unless a unit sets its own
 SYN_ABC_DELAY_DEFAULT := 2500
 
 SYN_CHECKS := $(addprefix synth-,$(SYN_UNITS))
 
-.PHONY: synth synth-table timing-l1 sim-ram-macros $(SYN_CHECKS)
+.PHONY: synth synth-table synth-top timing-l1 sim-ram-macros $(SYN_CHECKS)
 
 # -----------------------------------------------------------------------------
 # Per-unit synthesis and timing
@@ -61,36 +71,47 @@ SYN_MARGIN ?= 250
 # gigabytes each. Every unit is run even after one fails.
 synth:
 	@failed=""; \
-	for unit in $(SYN_UNITS); do \
+	for unit in $(SYN_UNITS) top; do \
 	  $(MAKE) --no-print-directory BUILD=$(BUILD) synth-$$unit || failed="$$failed $$unit"; \
 	done; \
 	$(MAKE) --no-print-directory BUILD=$(BUILD) synth-table; \
 	if [ -n "$$failed" ]; then echo "synthesis or timing failed:$$failed"; exit 1; fi
 	@$(PASS)
 
+# Setup slack per group at the slow corner, the worst black-box path against
+# the unit budgets, and the worst hold slack of both corners.
 synth-table:
-	@for unit in $(SYN_UNITS); do \
-	  if [ -f $(BUILD)/synth-$$unit/summary.txt ]; then cat $(BUILD)/synth-$$unit/summary.txt; \
-	  else echo "$$unit: not run"; fi; \
+	@printf '%-6s %8s %10s %6s %9s %9s %9s %9s %9s %-11s %s\n' unit cells area macros \
+	  in2reg reg2reg reg2out in2out boxes hold result
+	@for unit in $(SYN_UNITS) top; do \
+	  dir=$(BUILD)/synth-$$unit; \
+	  if [ -f $$dir/table.txt ]; then cat $$dir/table.txt; \
+	  elif [ -d $$dir ]; then printf '%-6s %s\n' $$unit "no result, synthesis or timing stopped (see $$dir)"; \
+	  else printf '%-6s %s\n' $$unit "not run"; fi; \
 	done
+	@for unit in $(SYN_UNITS) top; do \
+	  grep -h "FAILED" $(BUILD)/synth-$$unit/summary.txt 2>/dev/null | sed "s/^ */$$unit: /"; \
+	done; true
 
 # the older name of the L1 run
 timing-l1: synth-l1
 
-$(SYN_CHECKS): SYN_OUT = $(abspath $(BUILD))/$@
-$(SYN_CHECKS): SYN_LIB_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))
-$(SYN_CHECKS): SYN_MACRO_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))
+$(SYN_CHECKS) synth-top: SYN_OUT = $(abspath $(BUILD))/$@
+$(SYN_CHECKS) synth-top: SYN_LIB_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))
+$(SYN_CHECKS) synth-top: SYN_MACRO_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))
+$(SYN_CHECKS) synth-top: SYN_FAST_FILES = $(if $(BC_LIB_NAMES),$(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(BC_LIB_NAMES))) $(SYN_MACRO_FILES))
 $(SYN_CHECKS): synth-%:
 	@test -n "$(SYN_TOP_$*)" || { echo "unknown unit $*"; exit 1; }
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
 	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
-	@for lib in $(WC_LIB_NAMES) $(MACRO_NAMES); do \
+	@for lib in $(WC_LIB_NAMES) $(BC_LIB_NAMES) $(MACRO_NAMES); do \
 	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
 	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
 	done
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_PERIOD=2500 \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_$*),$(SYN_ABC_DELAY_DEFAULT)) \
+	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" \
 	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
 	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
 	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -98,7 +119,42 @@ $(SYN_CHECKS): synth-%:
 	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_UNIT=$* SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
-	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" \
+	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
+	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
+	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
+	@tail -1 $(SYN_OUT)/sta.log
+	@$(PASS)
+
+# -----------------------------------------------------------------------------
+# Top with black-boxed units
+# -----------------------------------------------------------------------------
+# Only the top's own logic is synthesized. Every unit is replaced by a model
+# of its port budgets, built from the port list of its own run and the SDC,
+# so a path through top logic between units or ports is timed here and a
+# straight connection is timed by the unit run.
+SYN_PARAMS_top := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
+SYN_BOX_UNITS  := regs ring axi xbar l1 pool slice
+
+synth-top:
+	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
+	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
+	@for lib in $(WC_LIB_NAMES) $(BC_LIB_NAMES) $(MACRO_NAMES); do \
+	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
+	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
+	done
+	ulimit -v $(SYN_MEMORY_KB); \
+	SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc \
+	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_top),$(SYN_ABC_DELAY_DEFAULT)) \
+	  SYN_SOURCES="-f $(RTL_F)" SYN_TOP_PARAMS="$(SYN_PARAMS_top)" \
+	  SYN_BOXES="$(foreach unit,$(SYN_BOX_UNITS),$(SYN_TOP_$(unit)) {$(SYN_PARAMS_$(unit))})" \
+	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
+	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth_top.tcl
+	ulimit -v $(SYN_MEMORY_KB); \
+	SYN_UNIT=top SYN_TOP=sst_top SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
+	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
+	  SYN_BOX_MAX_LIBS=$(SYN_OUT)/lib/sst_boxes_max.lib SYN_BOX_MIN_LIBS=$(SYN_OUT)/lib/sst_boxes_min.lib \
 	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
 	@tail -1 $(SYN_OUT)/sta.log

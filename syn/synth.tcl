@@ -34,13 +34,28 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 # instantiate them by name.
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 read_liberty -overwrite -setattr liberty_cell -lib {*}$macros
-read_slang -D SYNTHESIS --ignore-assertions --top $top {*}$::env(SYN_SOURCES)
+set keep_modules [expr {[info exists ::env(SYN_KEEP_MODULES)] ? $::env(SYN_KEEP_MODULES) : ""}]
+set slang_args {}
+if {[llength $keep_modules] > 0} {
+  lappend slang_args --keep-hierarchy
+}
+
+read_slang -D SYNTHESIS --ignore-assertions {*}$slang_args --top $top {*}$::env(SYN_SOURCES)
 setattr -unset init
 hierarchy -check -top $top
 
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
+# The modules named in SYN_KEEP_MODULES (name prefixes) are mapped one at a
+# time and flattened afterwards, so OpenSTA still times the unit whole. ABC
+# did not finish within thirty minutes on the flattened L2 slice. Everything
+# else, RAM wrappers included, is flattened into its kept parent, so that a
+# net crossing a kept boundary has few loads that ABC could not buffer.
+foreach module $keep_modules {
+  setattr -mod -set keep_hierarchy 1 "${module}*"
+}
+
 synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
@@ -64,6 +79,12 @@ close $constr
 # delays nor flops, so a unit whose ports carry a short share is mapped to a
 # delay target below the period.
 abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $delay
+
+if {[llength $keep_modules] > 0} {
+  setattr -mod -unset keep_hierarchy
+  flatten
+  opt_clean -purge
+}
 
 splitnets
 opt_clean -purge

@@ -1,5 +1,5 @@
 # =============================================================================
-# timing.tcl : OpenSTA setup report of a synthesized unit
+# timing.tcl : OpenSTA setup and hold report of a synthesized netlist
 # =============================================================================
 
 set unit   $::env(SYN_UNIT)
@@ -7,23 +7,66 @@ set top    $::env(SYN_TOP)
 set out    $::env(SYN_OUT)
 set margin $::env(SYN_MARGIN)
 
-foreach lib $::env(SYN_LIBS) {
-  read_liberty $lib
+proc env_list {name} {
+  if {[info exists ::env($name)]} {
+    return [string trim $::env($name)]
+  }
+  return {}
+}
+
+set slow_libs    [env_list SYN_LIBS]
+set fast_libs    [env_list SYN_FAST_LIBS]
+set box_max_libs [env_list SYN_BOX_MAX_LIBS]
+set box_min_libs [env_list SYN_BOX_MIN_LIBS]
+
+# -----------------------------------------------------------------------------
+# Libraries, netlist and scenes
+# -----------------------------------------------------------------------------
+# Setup is checked at the slow corner, hold at the slow and the fast corner.
+# Black-box models of the units carry their port budgets, with the latest
+# times in the max library and the earliest in the min library. The netlist
+# links to the first library that holds a cell, so the slow corner is read
+# first, and the arcs that only the fast libraries carry are left unused.
+set read_libs {}
+foreach lib [concat $slow_libs $fast_libs $box_max_libs $box_min_libs] {
+  if {[lsearch -exact $read_libs $lib] < 0} {
+    lappend read_libs $lib
+    read_liberty $lib
+  }
 }
 read_verilog $out/$top.v
 link_design $top
+
+set scenes slow
+define_scene slow -mode default \
+  -liberty_min [concat $slow_libs $box_min_libs] \
+  -liberty_max [concat $slow_libs $box_max_libs]
+if {[llength $fast_libs] > 0} {
+  lappend scenes fast
+  define_scene fast -mode default \
+    -liberty_min [concat $fast_libs $box_min_libs] \
+    -liberty_max [concat $fast_libs $box_max_libs]
+}
+
+# The scenes are defined first, so the port load applies to both.
 read_sdc $::env(SYN_SDC)
 
 # -----------------------------------------------------------------------------
 # Path groups
 # -----------------------------------------------------------------------------
 # The register-file macros carry setup checks but no flop model, so
-# all_registers leaves them out and their pins are added by name.
+# all_registers leaves them out and their pins are added by name. Unit black
+# boxes (the cells of the box models) are grouped apart, because their pins
+# are timed against the unit budgets rather than against the margin.
 set inputs     [all_inputs -no_clocks]
 set outputs    [all_outputs]
 set flop_clock [all_registers -clock_pins]
 set flop_data  [all_registers -data_pins]
+set box_clock  {}
+set box_data   {}
+set box_reset  {}
 set macro_count 0
+set box_count   0
 
 foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*"] {
   incr macro_count
@@ -37,52 +80,157 @@ foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*
   }
 }
 
+set box_refs {}
+foreach lib $box_max_libs {
+  set channel [open $lib r]
+  regexp {library\s*\(\s*(\S+?)\s*\)} [read $channel] -> library
+  close $channel
+  foreach lib_cell [get_lib_cells -quiet $library/*] {
+    lappend box_refs [get_name $lib_cell]
+  }
+}
+set box_cells {}
+if {[llength $box_refs] > 0} {
+  foreach cell [get_cells -quiet -hierarchical *] {
+    if {[lsearch -exact $box_refs [get_property $cell ref_name]] >= 0} {
+      lappend box_cells $cell
+    }
+  }
+}
+
+foreach box $box_cells {
+  incr box_count
+  foreach pin [get_pins -of_objects $box] {
+    set name [get_property $pin lib_pin_name]
+    if {$name eq "clk"} {
+      lappend box_clock $pin
+    } elseif {$name eq "rst_n"} {
+      lappend box_reset $pin
+    } elseif {[get_property $pin direction] eq "input"} {
+      lappend box_data $pin
+    }
+  }
+}
+
+# Liberty models with clocked arcs count as registers, so the unit pins are
+# taken out of the flop lists.
+if {$box_count > 0} {
+  foreach list {flop_clock flop_data} {
+    set kept {}
+    foreach pin [set $list] {
+      if {[lsearch -exact $box_refs [get_property [get_cells -of_objects $pin] ref_name]] < 0} {
+        lappend kept $pin
+      }
+    }
+    set $list $kept
+  }
+}
+
+set groups {in2reg reg2reg reg2out in2out}
 group_path -name in2reg  -from $inputs     -to $flop_data
 group_path -name reg2out -from $flop_clock -to $outputs
 group_path -name reg2reg -from $flop_clock -to $flop_data
 group_path -name in2out  -from $inputs     -to $outputs
 
+set box_groups {}
+if {$box_count > 0} {
+  set box_groups {in2box reg2box box2reg box2box box2out}
+  group_path -name in2box  -from $inputs     -to $box_data
+  group_path -name reg2box -from $flop_clock -to $box_data
+  group_path -name box2reg -from $box_clock  -to $flop_data
+  group_path -name box2box -from $box_clock  -to $box_data
+  group_path -name box2out -from $box_clock  -to $outputs
+  set groups [concat $groups $box_groups]
+}
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 report_worst_slack -max -digits 1 > $out/timing.rpt
+report_worst_slack -min -digits 1 >> $out/timing.rpt
 report_tns -max -digits 1 >> $out/timing.rpt
+report_tns -min -digits 1 >> $out/timing.rpt
 
 check_setup -verbose -no_clock -no_output_delay -unconstrained_endpoints -loops \
   > $out/check_setup.rpt
 check_setup -verbose -no_input_delay > $out/input_delay.rpt
 
-report_checks -path_delay max -group_path_count 1 -fields {fanout slew cap} -digits 1 \
-  > $out/paths.rpt
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -format end \
-  -digits 1 > $out/endpoints.rpt
+report_checks -path_delay max -scenes slow -group_path_count 1 -fields {fanout slew cap} \
+  -digits 1 > $out/paths.rpt
+report_checks -path_delay max -scenes slow -group_path_count 40 -endpoint_path_count 1 \
+  -format end -digits 1 > $out/endpoints.rpt
+set hold_file [open $out/hold.rpt w]
+close $hold_file
+foreach scene $scenes {
+  report_checks -path_delay min -scenes $scene -group_path_count 1 -fields {fanout slew cap} \
+    -digits 1 >> $out/hold.rpt
+}
 
 # -----------------------------------------------------------------------------
 # Worst path per group
 # -----------------------------------------------------------------------------
-set groups {in2reg reg2reg reg2out in2out clk}
-set group_rows {}
-
-foreach group $groups {
-  if {[catch {find_timing_paths -path_delay max -path_group $group -group_path_count 1 -sort_by_slack} ends]} {
-    set ends {}
+# Each entry is slack, start and end, or empty when the group has no path.
+# Setup on a black-box group counts only paths through top logic, because a
+# straight connection between budgets is compared by value in the port report.
+proc worst_path {delay scene group {through {}}} {
+  set through_args {}
+  if {[llength $through] > 0} {
+    set through_args [list -through $through]
   }
-  if {[llength $ends] == 0} {
-    if {$group ne "clk"} {
-      lappend group_rows [list $group - - -]
+  if {[catch {find_timing_paths -path_delay $delay -scenes $scene -path_group $group \
+                {*}$through_args -group_path_count 1 -sort_by_slack} ends]
+      || [llength $ends] == 0} {
+    return {}
+  }
+  set end [lindex $ends 0]
+  return [list [format %.1f [get_property $end slack]] \
+            [get_full_name [get_property $end startpoint]] \
+            [get_full_name [get_property $end endpoint]]]
+}
+
+set logic_pins {}
+if {$box_count > 0} {
+  set logic_cells {}
+  foreach cell [get_cells -quiet *] {
+    if {[lsearch -exact $box_refs [get_property $cell ref_name]] < 0} {
+      lappend logic_cells $cell
+    }
+  }
+  set logic_pins [get_pins -quiet -of_objects $logic_cells -filter "direction == output"]
+}
+
+set setup_rows {}
+set hold_rows  {}
+foreach group [concat $groups clk] {
+  if {[lsearch -exact $box_groups $group] >= 0} {
+    set setup_row [list $group [expr {[llength $logic_pins] > 0
+                                      ? [worst_path max slow $group $logic_pins] : {}}]]
+  } else {
+    set setup_row [list $group [worst_path max slow $group]]
+  }
+  set hold_row  [list $group]
+  foreach scene $scenes {
+    lappend hold_row [worst_path min $scene $group]
+  }
+  if {$group eq "clk"} {
+    set outside [expr {[llength [lindex $setup_row 1]] > 0}]
+    foreach entry [lrange $hold_row 1 end] {
+      if {[llength $entry] > 0} {
+        set outside 1
+      }
     }
     continue
   }
-  set end [lindex $ends 0]
-  lappend group_rows [list $group \
-    [format %.1f [get_property $end slack]] \
-    [get_full_name [get_property $end startpoint]] \
-    [get_full_name [get_property $end endpoint]]]
+  lappend setup_rows $setup_row
+  lappend hold_rows  $hold_row
 }
 
 # -----------------------------------------------------------------------------
 # Verdict
 # -----------------------------------------------------------------------------
+# A path that starts or ends at a black box is measured against the budgets,
+# which leave no time for top logic, so it fails below zero. Every other path
+# fails below the margin. Any negative hold slack fails.
 proc read_report {file} {
   set channel [open $file r]
   set text [read $channel]
@@ -90,16 +238,56 @@ proc read_report {file} {
   return $text
 }
 
-set summary [read_report $out/timing.rpt]
-set failures {}
-
-if {![regexp {worst slack max (-?[0-9.]+)} $summary -> worst_slack]} {
-  lappend failures "worst slack missing from timing.rpt"
-} elseif {$worst_slack < $margin} {
-  lappend failures "worst setup slack $worst_slack ps is under the $margin ps margin"
+proc required_slack {group} {
+  if {[lsearch -exact $::box_groups $group] >= 0} {
+    return 0
+  }
+  return $::margin
 }
-if {![regexp {tns max (-?[0-9.]+)} $summary]} {
-  lappend failures "total negative slack missing from timing.rpt"
+
+set failures {}
+set worst_setup {}
+set worst_box   {}
+foreach row $setup_rows {
+  lassign $row group entry
+  if {[llength $entry] == 0} {
+    continue
+  }
+  set slack [lindex $entry 0]
+  if {$slack < [required_slack $group]} {
+    lappend failures "$group setup slack $slack ps is under [required_slack $group] ps"
+  }
+  if {[lsearch -exact $box_groups $group] >= 0} {
+    if {$worst_box eq "" || $slack < $worst_box} {
+      set worst_box $slack
+    }
+  } elseif {$worst_setup eq "" || $slack < $worst_setup} {
+    set worst_setup $slack
+  }
+}
+
+set worst_hold {}
+foreach row $hold_rows {
+  set group [lindex $row 0]
+  foreach scene $scenes entry [lrange $row 1 end] {
+    if {[llength $entry] == 0} {
+      continue
+    }
+    lassign $entry slack start end
+    if {$slack < 0} {
+      lappend failures "$group hold slack $slack ps at the $scene corner"
+    }
+    if {$worst_hold eq "" || $slack < [lindex $worst_hold 0]} {
+      set worst_hold [list $slack $scene $group $start $end]
+    }
+  }
+}
+
+if {$worst_setup eq "" && $worst_box eq ""} {
+  lappend failures "no timed setup path"
+}
+if {$worst_hold eq ""} {
+  lappend failures "no timed hold path"
 }
 if {[regexp -all {slack \((MET|VIOLATED)\)} [read_report $out/paths.rpt]] < 1} {
   lappend failures "no timed path in paths.rpt"
@@ -107,11 +295,24 @@ if {[regexp -all {slack \((MET|VIOLATED)\)} [read_report $out/paths.rpt]] < 1} {
 if {[string trim [read_report $out/check_setup.rpt]] ne ""} {
   lappend failures "constraint check not clean, see check_setup.rpt"
 }
+if {$outside} {
+  lappend failures "paths outside the groups, see paths.rpt and hold.rpt"
+}
+
+set port_lines {}
+if {$box_count > 0} {
+  source [file join [file dirname [info script]] top_report.tcl]
+  lassign [top_report::run $out $::env(SYN_SDC) $box_refs] port_lines port_failures
+  lappend failures {*}$port_failures
+}
 
 set statistics [read_report $out/synth_stat.txt]
 if {![regexp -line {^\s*([0-9]+)\s+\S+\s+cells$} $statistics -> cell_count]
     || ![regexp "Chip area for module '\\\\?$top': (\[0-9.\]+)" $statistics -> cell_area]} {
   lappend failures "cell count or area missing from synth_stat.txt"
+} else {
+  # the black boxes are counted apart
+  set cell_count [expr {$cell_count - $box_count}]
 }
 
 # rst_n is the one input without an input delay
@@ -120,31 +321,70 @@ if {[string trim [join $missing]] ne "rst_n"} {
   lappend failures "input delay missing on other ports, see input_delay.rpt"
 }
 
-foreach row $group_rows {
-  if {[lindex $row 0] eq "clk"} {
-    lappend failures "paths outside the four groups, see paths.rpt"
-  }
-}
-
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+proc or_dash {value} {
+  if {$value eq ""} {
+    return -
+  }
+  return $value
+}
+
+set cells [expr {[info exists cell_count] ? $cell_count : "-"}]
+set area  [expr {[info exists cell_area] ? [format %.1f $cell_area] : "-"}]
+
 set summary_file [open $out/summary.txt w]
 puts $summary_file [format "%-6s %-20s cells %-8s area %-10s macros %d" $unit $top \
-  [expr {[info exists cell_count] ? $cell_count : "-"}] \
-  [expr {[info exists cell_area] ? [format %.1f $cell_area] : "-"}] $macro_count]
-foreach row $group_rows {
-  lassign $row group slack start end
-  set mark [expr {[string is double -strict $slack] && $slack < $margin ? "under margin" : ""}]
-  puts $summary_file [string trimright [format "  %-8s %9s  %s -> %s  %s" $group $slack $start $end $mark]]
+  $cells $area $macro_count]
+if {$box_count > 0} {
+  puts $summary_file [format "  black boxes %d, timed against the unit budgets" $box_count]
+}
+if {[llength $fast_libs] == 0} {
+  puts $summary_file "  fast corner not run: its libraries were not found"
+}
+puts $summary_file [format "  %-8s %9s %9s %9s  %s" group setup "hold ss" "hold ff" "worst setup path"]
+foreach setup_row $setup_rows hold_row $hold_rows {
+  lassign $setup_row group entry
+  lassign $entry slack start end
+  set hold_slacks {}
+  foreach index {1 2} {
+    lappend hold_slacks [or_dash [lindex [lindex $hold_row $index] 0]]
+  }
+  set mark [expr {[string is double -strict $slack] && $slack < [required_slack $group]
+                  ? "under [required_slack $group] ps" : ""}]
+  set path [expr {$slack eq "" ? "" : "$start -> $end"}]
+  puts $summary_file [string trimright [format "  %-8s %9s %9s %9s  %s  %s" $group \
+    [or_dash $slack] {*}$hold_slacks $path $mark]]
+}
+if {$worst_hold ne ""} {
+  lassign $worst_hold slack scene group start end
+  puts $summary_file [format "  worst hold %s ps at the %s corner, %s: %s -> %s" \
+    $slack $scene $group $start $end]
+}
+foreach line $port_lines {
+  puts $summary_file $line
 }
 if {[llength $failures] > 0} {
   puts $summary_file "  FAILED: [join $failures {, }]"
 }
 close $summary_file
 
+# one row of the synth-table
+set hold_text [expr {$worst_hold eq "" ? "-" : "[lindex $worst_hold 0] [lindex $worst_hold 1]"}]
+set slacks {}
+foreach row [lrange $setup_rows 0 3] {
+  lappend slacks [or_dash [lindex [lindex $row 1] 0]]
+}
+set table_file [open $out/table.txt w]
+puts $table_file [format "%-6s %8s %10s %6s %9s %9s %9s %9s %9s %-11s %s" $unit $cells $area \
+  $macro_count {*}$slacks [or_dash $worst_box] $hold_text \
+  [expr {[llength $failures] > 0 ? "FAIL" : "met"}]]
+close $table_file
+
 if {[llength $failures] > 0} {
   puts "TIMING FAILED ($unit): [join $failures {, }]"
   exit 1
 }
-puts "TIMING MET ($unit): worst setup slack $worst_slack ps, $cell_count cells, $cell_area um2"
+puts "TIMING MET ($unit): worst setup slack [or_dash $worst_setup] ps,\
+  worst hold slack $hold_text, $cells cells, $area um2"
