@@ -20,6 +20,7 @@ module sst_l1_array
     input  logic      [L1_ENTRIES-1:0] read_select,
     output sst_leaf_t                  read_leaf,
     output logic      [L1_ENTRIES-1:0] array_changed,
+    output logic      [L1_ENTRIES-1:0] array_changing,
 
     // fill
     /* verilator lint_off UNUSEDSIGNAL */
@@ -166,6 +167,8 @@ module sst_l1_array
     end
   end
 
+  assign array_changing = (fill_valid ? fill_victim : '0) | inval_hit;
+
   // ---------------------------------------------------------------------------
   // Valid bits and eviction pointer
   // ---------------------------------------------------------------------------
@@ -182,7 +185,7 @@ module sst_l1_array
           valid_q[entry] <= 1'b0;
         end
       end
-      changed_q <= (fill_valid ? fill_victim : '0) | inval_hit;
+      changed_q <= array_changing;
       if (fill_valid && fill_evicts) begin
         evict_pointer_q <= (evict_pointer_q == INDEX_W'(L1_ENTRIES - 1)) ? '0
                                                                          : evict_pointer_q + 1'b1;

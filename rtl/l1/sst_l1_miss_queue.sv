@@ -78,6 +78,7 @@ module sst_l1_miss_queue
   sst_attr_t                    tag_attr_q [ N_TAGS];
 
   logic        [   L1_MISS-1:0] live;
+  logic        [   L1_MISS-1:0] live_next;
   logic        [   L1_MISS-1:0] queued;
   logic        [   L1_MISS-1:0] landed;
 
@@ -90,7 +91,27 @@ module sst_l1_miss_queue
   end
 
   function automatic logic [L1_MISS-1:0] lowest_of(logic [L1_MISS-1:0] vector);
-    return vector & ~(vector - 1'b1);
+    logic [L1_MISS-1:0] lowest;
+    logic               seen;
+    lowest = '0;
+    seen   = 1'b0;
+    for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
+      lowest[entry] = vector[entry] && !seen;
+      seen          = seen || vector[entry];
+    end
+    return lowest;
+  endfunction
+
+  function automatic logic [L1_MISS-1:0] highest_of(logic [L1_MISS-1:0] vector);
+    logic [L1_MISS-1:0] highest;
+    logic               seen;
+    highest = '0;
+    seen    = 1'b0;
+    for (int unsigned entry = L1_MISS; entry > 0; entry--) begin
+      highest[entry-1] = vector[entry-1] && !seen;
+      seen             = seen || vector[entry-1];
+    end
+    return highest;
   endfunction
 
   function automatic logic [MISS_ID_W-1:0] index_of(logic [L1_MISS-1:0] onehot);
@@ -118,7 +139,9 @@ module sst_l1_miss_queue
 
   logic      [   L1_MISS-1:0] match0;
   logic      [   L1_MISS-1:0] match0_q;
+  logic                       same_stage1;
   logic                       same_stage1_q;
+  logic                       same_stage2;
   logic                       same_stage2_q;
 
   always_comb begin
@@ -127,6 +150,9 @@ module sst_l1_miss_queue
     end
   end
 
+  assign same_stage1 = (stage1_vpn == lookup_vpn) && (stage1_ctx == lookup_ctx);
+  assign same_stage2 = (stage2_vpn_q == lookup_vpn) && (stage2_ctx_q == lookup_ctx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match0_q      <= '0;
@@ -134,8 +160,8 @@ module sst_l1_miss_queue
       same_stage2_q <= 1'b0;
     end else if (lookup_valid) begin
       match0_q      <= match0;
-      same_stage1_q <= (stage1_vpn == lookup_vpn) && (stage1_ctx == lookup_ctx);
-      same_stage2_q <= (stage2_vpn_q == lookup_vpn) && (stage2_ctx_q == lookup_ctx);
+      same_stage1_q <= same_stage1;
+      same_stage2_q <= same_stage2;
     end
   end
 
@@ -156,21 +182,60 @@ module sst_l1_miss_queue
   // ---------------------------------------------------------------------------
   // Placement of the plain miss
   // ---------------------------------------------------------------------------
-  logic [L1_MISS-1:0] stage1_match;
-  logic [L1_MISS-1:0] stage1_free;
-  logic [L1_MISS-1:0] stage1_join;
-  logic [L1_MISS-1:0] stage1_alloc;
-  logic [L1_MISS-1:0] stage1_dest;
-  logic [L1_MISS-1:0] stage1_dest_q;
+  logic [  L1_MISS-1:0] stage1_match;
+  logic                 next_matched;
+  logic                 next_stage2_allocates;
+  logic [  L1_MISS-1:0] next_free;
+  logic [  L1_MISS-1:0] next_free_spare;
+  logic                 next_has_free;
+  logic                 stage1_matched_q;
+  logic                 stage1_has_free_q;
+  logic [  L1_MISS-1:0] stage1_free;
+  logic [  L1_MISS-1:0] stage1_next_free;
+  logic [MISS_ID_W-1:0] stage1_next_index;
+  logic                 stage1_allocates;
+  logic [  L1_MISS-1:0] stage1_join;
+  logic [  L1_MISS-1:0] stage1_alloc;
+  logic [  L1_MISS-1:0] stage1_dest;
+  logic [  L1_MISS-1:0] stage1_dest_q;
 
   assign stage1_match = (live & (match0_q
                                  | (same_stage1_q ? stage1_dest_q : '0)
                                  | (same_stage2_q ? stage2_dest_q : '0)))
                       | ((same_stage1_q && stage2_valid_q) ? stage2_dest : '0);
+
+  // Whether the request has a match and whether a free entry is left for it
+  // are registered in the request cycle from the entry states after the edge,
+  // so that the fast request depends on flops and a few gates. The slow miss
+  // is always placed, so a match with it needs only its valid bit.
+  assign next_matched = (|(live_next & (match0
+                                        | (same_stage1 ? stage1_dest : '0)
+                                        | (same_stage2 ? stage2_dest : '0))))
+                      || (same_stage1 && stage1_slow);
+  assign next_stage2_allocates = stage1_slow && !(|(live_next & stage1_match));
+  assign next_free = ~live_next;
+  assign next_free_spare = next_free & ~lowest_of(next_free);
+  assign next_has_free = next_stage2_allocates ? (|next_free_spare) : (|next_free);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_matched_q  <= 1'b0;
+      stage1_has_free_q <= 1'b1;
+    end else begin
+      if (lookup_valid) stage1_matched_q <= next_matched;
+      stage1_has_free_q <= next_has_free;
+    end
+  end
+
+  // The slow miss takes the lowest free entry and the plain miss the highest,
+  // so the entry of a new request depends on the entry states alone.
   assign stage1_free = ~live & ~stage2_alloc;
-  assign stage1_can_queue = (|stage1_match) || (|stage1_free);
+  assign stage1_next_free = highest_of(~live);
+  assign stage1_next_index = index_of(stage1_next_free);
+  assign stage1_can_queue = stage1_matched_q || stage1_has_free_q;
+  assign stage1_allocates = stage1_miss && !stage1_matched_q && stage1_has_free_q;
   assign stage1_join = stage1_miss ? stage1_match : '0;
-  assign stage1_alloc = (stage1_miss && !(|stage1_match)) ? lowest_of(stage1_free) : '0;
+  assign stage1_alloc = stage1_allocates ? stage1_next_free : '0;
   assign stage1_dest = stage1_join | stage1_alloc;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,22 +265,25 @@ module sst_l1_miss_queue
   // ---------------------------------------------------------------------------
   // Slice request ports
   // ---------------------------------------------------------------------------
-  logic [ N_SLICES-1:0] port_valid_q;
-  logic [MISS_ID_W-1:0] port_entry_q       [N_SLICES];
-  logic [ N_SLICES-1:0] port_fast;
-  logic [ N_SLICES-1:0] port_granted;
-  logic [ N_SLICES-1:0] port_load;
-  logic [  L1_MISS-1:0] port_candidates    [N_SLICES];
-  logic [  L1_MISS-1:0] port_oldest        [N_SLICES];
-  logic [  L1_MISS-1:0] entry_granted;
-  logic [  L1_MISS-1:0] entry_loaded;
-  logic                 fast_granted;
-  logic [MISS_ID_W-1:0] stage1_alloc_index;
-
-  assign stage1_alloc_index = index_of(stage1_alloc);
+  logic [ N_SLICES-1:0]               port_valid_q;
+  logic [MISS_ID_W-1:0]               port_entry_q     [N_SLICES];
+  logic [ N_SLICES-1:0]               port_fast;
+  logic [ N_SLICES-1:0]               port_waiting;
+  logic [  L1_MISS-1:0]               port_candidates  [N_SLICES];
+  logic [  L1_MISS-1:0]               port_oldest      [N_SLICES];
+  logic [MISS_ID_W-1:0]               port_oldest_index[N_SLICES];
+  logic [  L1_MISS-1:0][N_SLICES-1:0] entry_slice;
+  logic [  L1_MISS-1:0]               entry_oldest;
+  logic [  L1_MISS-1:0]               entry_present;
+  logic [  L1_MISS-1:0]               entry_presented;
+  logic [  L1_MISS-1:0]               entry_ready;
+  logic [  L1_MISS-1:0]               entry_granted;
+  logic [  L1_MISS-1:0]               entry_load_now;
 
   // Valid and payload never depend on ready, so the grant loop through the
-  // crossbar arbiter stays open.
+  // crossbar arbiter stays open. A new miss is presented in its response
+  // cycle from the stage 1 flops, so only valid and the entry index are
+  // decided in that cycle.
   always_comb begin
     for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
 
@@ -227,10 +295,12 @@ module sst_l1_miss_queue
         port_oldest[slice][entry] = port_candidates[slice][entry]
                                  && !(|(port_candidates[slice] & older_q[entry]));
       end
+      port_waiting[slice] = |port_candidates[slice];
+      port_oldest_index[slice] = index_of(port_oldest[slice]);
 
       // a plain miss goes straight out when nothing waits for its slice
-      port_fast[slice] = (|stage1_alloc) && stage1_slice == SLICE_ID_W'(slice)
-                      && !port_valid_q[slice] && !(|port_candidates[slice]);
+      port_fast[slice] = stage1_allocates && stage1_slice == SLICE_ID_W'(slice)
+                      && !port_valid_q[slice] && !port_waiting[slice];
 
       l1_xbar_req_valid[slice] = port_valid_q[slice] || port_fast[slice];
       if (port_valid_q[slice]) begin
@@ -241,7 +311,7 @@ module sst_l1_miss_queue
         l1_xbar_req[slice].ctx   = ctx_q[port_entry_q[slice]];
       end else begin
         l1_xbar_req[slice].l1    = L1_ID_W'(L1_ID);
-        l1_xbar_req[slice].entry = stage1_alloc_index;
+        l1_xbar_req[slice].entry = stage1_next_index;
         l1_xbar_req[slice].vpn   = stage1_vpn;
         l1_xbar_req[slice].attr  = stage1_attr;
         l1_xbar_req[slice].ctx   = stage1_ctx;
@@ -249,36 +319,39 @@ module sst_l1_miss_queue
     end
   end
 
-  // grants and port reloads
+  // Ready arrives late in the cycle, so every update it steers is prepared
+  // per entry and selected by the ready of the entry's own slice. An entry
+  // being allocated uses the slice of the new miss.
   always_comb begin
-    entry_granted = '0;
-    entry_loaded  = '0;
-    fast_granted  = 1'b0;
-    for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
-      port_granted[slice] = l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice];
-      port_load[slice] = (|port_candidates[slice]) && (!port_valid_q[slice] || port_granted[slice]);
-      if (port_granted[slice]) begin
-        if (port_valid_q[slice]) entry_granted[port_entry_q[slice]] = 1'b1;
-        else fast_granted = 1'b1;
+    for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
+      for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+        entry_slice[entry][slice] = live[entry] ? slice_q[entry] == SLICE_ID_W'(slice)
+                                                : stage1_slice == SLICE_ID_W'(slice);
       end
-      if (port_load[slice]) entry_loaded = entry_loaded | port_oldest[slice];
+      entry_oldest[entry] = 1'b0;
+      for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+        entry_oldest[entry] = entry_oldest[entry] || port_oldest[slice][entry];
+      end
+      entry_present[entry] = (state_q[entry] == MISS_PRESENT);
+      entry_presented[entry] = entry_present[entry] || (stage1_next_free[entry] && (|port_fast));
+      entry_ready[entry] = |(entry_slice[entry] & xbar_l1_req_ready);
+      entry_granted[entry] = entry_presented[entry] && entry_ready[entry];
+      entry_load_now[entry] = entry_oldest[entry] && !(|(entry_slice[entry] & port_valid_q));
     end
   end
 
+  // a granted or empty port takes the oldest waiting entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_valid_q <= '0;
       for (int unsigned slice = 0; slice < N_SLICES; slice++) port_entry_q[slice] <= '0;
     end else begin
       for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
-        if (port_load[slice]) begin
-          port_valid_q[slice] <= 1'b1;
-          port_entry_q[slice] <= index_of(port_oldest[slice]);
-        end else if (port_fast[slice] && !port_granted[slice]) begin
-          port_valid_q[slice] <= 1'b1;
-          port_entry_q[slice] <= stage1_alloc_index;
-        end else if (port_granted[slice]) begin
-          port_valid_q[slice] <= 1'b0;
+        if (xbar_l1_req_ready[slice] || !port_valid_q[slice]) begin
+          port_valid_q[slice] <= port_waiting[slice]
+                              || (port_fast[slice] && !xbar_l1_req_ready[slice]);
+          if (port_waiting[slice]) port_entry_q[slice] <= port_oldest_index[slice];
+          else if (port_fast[slice]) port_entry_q[slice] <= stage1_next_index;
         end
       end
     end
@@ -435,7 +508,7 @@ module sst_l1_miss_queue
   sst_fence_t     [MAX_CORES-1:0] desc_fence;
 
   // an entry sends when its request is granted, on the fast path included
-  assign holder_send = entry_granted | (fast_granted ? stage1_alloc : '0);
+  assign holder_send = entry_granted;
 
   // a fault result is checked with the VS-stage fields it carries
   always_comb begin
@@ -516,6 +589,54 @@ module sst_l1_miss_queue
     end
   end
 
+  // The state without a grant is prepared first, and the ready of the
+  // entry's slice picks between it and the state after a grant.
+  miss_state_e state_stall[L1_MISS];
+  miss_state_e state_granted[L1_MISS];
+  miss_state_e state_next[L1_MISS];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
+      state_stall[entry] = state_q[entry];
+      case (state_q[entry])
+        MISS_IDLE: begin
+          if (stage1_alloc[entry]) begin
+            state_stall[entry] = (|port_fast) ? MISS_PRESENT : MISS_QUEUED;
+          end else if (stage2_alloc[entry]) begin
+            state_stall[entry] = MISS_QUEUED;
+          end
+        end
+        MISS_QUEUED: begin
+          if (entry_load_now[entry]) state_stall[entry] = MISS_PRESENT;
+        end
+        MISS_PRESENT: state_stall[entry] = MISS_PRESENT;
+        MISS_WAIT: begin
+          if (xbar_l1_land_valid[entry]) begin
+            state_stall[entry] = xbar_l1_land[entry].retry ? MISS_QUEUED : MISS_LANDED;
+          end
+        end
+        MISS_LANDED: begin
+          if (drain_grant[entry] && drain_drop) begin
+            state_stall[entry] = MISS_HELD;
+          end else if (drain_grant[entry]) begin
+            state_stall[entry] = (remaining[entry] == '0) ? MISS_IDLE : MISS_QUEUED;
+          end
+        end
+        MISS_HELD: begin
+          if (!holder_wait[entry]) state_stall[entry] = MISS_QUEUED;
+        end
+        default: state_stall[entry] = MISS_IDLE;
+      endcase
+
+      if (entry_presented[entry]) state_granted[entry] = MISS_WAIT;
+      else if (entry_oldest[entry]) state_granted[entry] = MISS_PRESENT;
+      else state_granted[entry] = state_stall[entry];
+
+      state_next[entry] = entry_ready[entry] ? state_granted[entry] : state_stall[entry];
+      live_next[entry]  = (state_stall[entry] != MISS_IDLE);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
@@ -535,41 +656,7 @@ module sst_l1_miss_queue
           waiters_q[entry] <= waiters_q[entry] | joined[entry];
         end
 
-        // state
-        case (state_q[entry])
-          MISS_IDLE: begin
-            if (stage1_alloc[entry]) begin
-              if (fast_granted) state_q[entry] <= MISS_WAIT;
-              else if (|port_fast) state_q[entry] <= MISS_PRESENT;
-              else state_q[entry] <= MISS_QUEUED;
-            end else if (stage2_alloc[entry]) begin
-              state_q[entry] <= MISS_QUEUED;
-            end
-          end
-          MISS_QUEUED: begin
-            if (entry_loaded[entry]) state_q[entry] <= MISS_PRESENT;
-          end
-          MISS_PRESENT: begin
-            if (entry_granted[entry]) state_q[entry] <= MISS_WAIT;
-          end
-          MISS_WAIT: begin
-            if (xbar_l1_land_valid[entry]) begin
-              state_q[entry] <= xbar_l1_land[entry].retry ? MISS_QUEUED : MISS_LANDED;
-            end
-          end
-          MISS_LANDED: begin
-            if (drain_grant[entry] && drain_drop) begin
-              state_q[entry] <= MISS_HELD;
-            end else if (drain_grant[entry]) begin
-              state_q[entry] <= (remaining[entry] == '0) ? MISS_IDLE : MISS_QUEUED;
-            end
-          end
-          MISS_HELD: begin
-            if (!holder_wait[entry]) state_q[entry] <= MISS_QUEUED;
-          end
-          default: state_q[entry] <= MISS_IDLE;
-        endcase
-
+        state_q[entry] <= state_next[entry];
         older_q[entry] <= older_next[entry];
       end
     end
@@ -578,6 +665,9 @@ module sst_l1_miss_queue
   // ---------------------------------------------------------------------------
   // Entry payload and tag table
   // ---------------------------------------------------------------------------
+  // A plain miss writes its fields into the entry it would take before that
+  // entry is known to be allocated, which is harmless because an idle entry's
+  // fields are never read.
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
       if (stage2_alloc[entry]) begin
@@ -585,7 +675,7 @@ module sst_l1_miss_queue
         ctx_q[entry]       <= stage2_ctx_q;
         slice_q[entry]     <= stage2_slice_q;
         send_attr_q[entry] <= stage2_attr_q;
-      end else if (stage1_alloc[entry]) begin
+      end else if (stage1_miss && stage1_next_free[entry]) begin
         vpn_q[entry]       <= stage1_vpn;
         ctx_q[entry]       <= stage1_ctx;
         slice_q[entry]     <= stage1_slice;

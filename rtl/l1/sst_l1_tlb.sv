@@ -84,6 +84,9 @@ module sst_l1_tlb
   // ---------------------------------------------------------------------------
   logic                        stage1_valid_q;
   logic       [L1_ENTRIES-1:0] stage1_hit_q;
+  logic                        stage1_hit_any_q;
+  logic                        stage1_hit_lost_q;
+  logic       [L1_ENTRIES-1:0] array_changing;
   sst_fault_e                  stage1_address_fault_q;
   logic       [     TAG_W-1:0] stage1_tag_q;
   logic       [      PA_W-1:0] stage1_va_q;
@@ -91,15 +94,21 @@ module sst_l1_tlb
   sst_ctx_t                    stage1_ctx_q;
   logic       [SLICE_ID_W-1:0] stage1_slice_q;
 
+  // The hit summary is registered, including a hit on an entry that changes
+  // in this cycle, because the fast miss request depends on it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1_valid_q         <= 1'b0;
       stage1_hit_q           <= '0;
+      stage1_hit_any_q       <= 1'b0;
+      stage1_hit_lost_q      <= 1'b0;
       stage1_address_fault_q <= FAULT_NONE;
     end else begin
       stage1_valid_q <= lookup_accept;
       if (lookup_accept) begin
         stage1_hit_q           <= lookup_hit;
+        stage1_hit_any_q       <= |lookup_hit;
+        stage1_hit_lost_q      <= |(lookup_hit & array_changing);
         stage1_address_fault_q <= lookup_address_fault;
       end
     end
@@ -131,20 +140,21 @@ module sst_l1_tlb
   assign stage1_hit = stage1_hit_q & ~array_changed;
 
   sst_l1_array u_array (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_vpn   (lookup_vpn),
-      .lookup_ctx   (lookup_ctx),
-      .lookup_hit   (lookup_hit),
-      .read_select  (stage1_hit),
-      .read_leaf    (stage1_leaf),
-      .array_changed(array_changed),
-      .fill_valid   (fill_valid),
-      .fill_vpn     (fill_vpn),
-      .fill_ctx     (fill_ctx),
-      .fill_leaf    (fill_leaf),
-      .inval_valid  (ring_l1_msg_valid),
-      .inval        (ring_l1_msg.fence)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lookup_vpn    (lookup_vpn),
+      .lookup_ctx    (lookup_ctx),
+      .lookup_hit    (lookup_hit),
+      .read_select   (stage1_hit),
+      .read_leaf     (stage1_leaf),
+      .array_changed (array_changed),
+      .array_changing(array_changing),
+      .fill_valid    (fill_valid),
+      .fill_vpn      (fill_vpn),
+      .fill_ctx      (fill_ctx),
+      .fill_leaf     (fill_leaf),
+      .inval_valid   (ring_l1_msg_valid),
+      .inval         (ring_l1_msg.fence)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,7 +175,7 @@ module sst_l1_tlb
     stage1_host_ctx.virt = 1'b0;
   end
 
-  assign stage1_any_hit = |stage1_hit;
+  assign stage1_any_hit = stage1_hit_any_q && !stage1_hit_lost_q;
   assign stage1_verdict = sst_check_access(stage1_attr_q, stage1_ctx_q, stage1_leaf);
   assign stage1_ad_ok = sst_ad_ok(stage1_attr_q.access, stage1_ctx_q, stage1_leaf);
   assign stage1_s1_ad_ok = sst_ad_ok(stage1_attr_q.access, stage1_host_ctx, stage1_leaf);

@@ -29,9 +29,17 @@ module sst_l1_tlb_checker
     input logic            [   L1_MISS-1:0] xbar_l1_land_valid,
     input logic            [L1_ENTRIES-1:0] lookup_hit,
     input logic                             stage1_valid,
+    input logic            [L1_ENTRIES-1:0] stage1_hit,
+    input logic                             stage1_any_hit,
+    input logic            [   L1_MISS-1:0] stage1_free,
+    input logic            [   L1_MISS-1:0] stage1_alloc,
     input logic            [   L1_MISS-1:0] stage1_match,
+    input logic                             stage1_matched,
+    input logic                             stage1_has_free,
     input logic                             stage2_valid,
     input logic            [   L1_MISS-1:0] stage2_dest,
+    input logic            [  N_SLICES-1:0] port_valid,
+    input logic            [   L1_MISS-1:0] entry_present,
     input logic            [   L1_MISS-1:0] holder_send,
     input logic            [   L1_MISS-1:0] holder_wait,
     input logic                             drain_valid,
@@ -68,6 +76,11 @@ module sst_l1_tlb_checker
   a_single_array_hit :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_accept |-> $onehot0(lookup_hit));
 
+  a_hit_summary :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stage1_valid |-> stage1_any_hit == (|stage1_hit));
+
   if (L1_ID % 2 == 0) begin : g_instruction
     a_fetch_only :
     assert property (
@@ -83,6 +96,22 @@ module sst_l1_tlb_checker
 
   a_slow_miss_placed :
   assert property (@(posedge clk) disable iff (!rst_n) stage2_valid |-> $onehot(stage2_dest));
+
+  // the fast request relies on these summaries registered a cycle ahead
+  a_match_summary :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stage1_valid |-> stage1_matched == (|stage1_match));
+
+  a_free_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_has_free == (|stage1_free));
+
+  logic alloc_in_free;
+
+  assign alloc_in_free = $onehot0(stage1_alloc) && (stage1_alloc & ~stage1_free) == '0;
+
+  a_plain_miss_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_in_free);
 
   a_completion_has_tags :
   assert property (
@@ -120,6 +149,12 @@ module sst_l1_tlb_checker
   // Slice request ports
   // ---------------------------------------------------------------------------
   for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_port
+    logic [SLICE_ID_W-1:0] request_slice;
+
+    assign request_slice = sst_slice_of(
+        l1_xbar_req[slice].vpn, l1_xbar_req[slice].ctx.vmid, N_SLICES
+    );
+
     a_valid_held :
     assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -136,7 +171,25 @@ module sst_l1_tlb_checker
     assert property (
       @(posedge clk) disable iff (!rst_n)
       l1_xbar_req_valid[slice] |-> l1_xbar_req[slice].l1 == L1_ID_W'(L1_ID));
+
+    a_request_on_its_slice :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      l1_xbar_req_valid[slice] |-> request_slice == SLICE_ID_W'(unsigned'(slice)));
+
+    // the grant of a held request is taken from the entry state
+    a_port_entry_present :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      port_valid[slice] |-> entry_present[l1_xbar_req[slice].entry]);
   end
+
+  logic present_on_ports;
+
+  assign present_on_ports = $countones(entry_present) == $countones(port_valid);
+
+  a_present_entries_on_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) present_on_ports);
 
   // one response in flight per entry
   logic [L1_MISS-1:0] entry_sent_q;
@@ -214,9 +267,17 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .xbar_l1_land_valid(xbar_l1_land_valid),
     .lookup_hit        (lookup_hit),
     .stage1_valid      (stage1_valid_q),
+    .stage1_hit        (stage1_hit),
+    .stage1_any_hit    (stage1_any_hit),
+    .stage1_free       (u_miss_queue.stage1_free),
+    .stage1_alloc      (u_miss_queue.stage1_alloc),
     .stage1_match      (u_miss_queue.stage1_match),
+    .stage1_matched    (u_miss_queue.stage1_matched_q),
+    .stage1_has_free   (u_miss_queue.stage1_has_free_q),
     .stage2_valid      (u_miss_queue.stage2_valid_q),
     .stage2_dest       (u_miss_queue.stage2_dest),
+    .port_valid        (u_miss_queue.port_valid_q),
+    .entry_present     (u_miss_queue.entry_present),
     .holder_send       (u_miss_queue.holder_send),
     .holder_wait       (u_miss_queue.holder_wait),
     .drain_valid       (u_miss_queue.drain_valid),
