@@ -133,7 +133,9 @@ module sst_axi_port
 
   assign is_write = (pool_axi_req.op == MEM_WRITE_EXCL);
 
-  assign axi_pool_req_ready = active_q && (is_write ? (aw_push_ready && w_push_ready) : ar_push_ready);
+  // Ready asks for room on every channel, so it comes from the buffer counts
+  // alone and never from the request itself.
+  assign axi_pool_req_ready = active_q && ar_push_ready && aw_push_ready && w_push_ready;
   assign ar_push = pool_axi_req_valid && axi_pool_req_ready && !is_write;
   assign write_push = pool_axi_req_valid && axi_pool_req_ready && is_write;
 
@@ -225,33 +227,69 @@ module sst_axi_port
   // ---------------------------------------------------------------------------
   // Read responses
   // ---------------------------------------------------------------------------
+  // Responses are registered before the walker pool, because the chip port
+  // leaves no time for the pool's landing logic in the same cycle. RREADY and
+  // BREADY stay high, and the pool takes one read and one write per cycle.
   // An exclusive read answered OKAY means no exclusive monitor is present,
   // and the walker must see that as an error.
-  logic rd_excl;
+  logic            rd_fire;
+  logic            rd_excl;
+  logic            rd_valid_q;
+  sst_mem_rd_rsp_t rd_q;
 
-  assign m_axi_rready       = active_q;
-  assign rd_excl            = m_axi_rid[AXI_ID_W-1];
+  assign m_axi_rready = active_q;
+  assign rd_fire      = m_axi_rvalid && m_axi_rready;
+  assign rd_excl      = m_axi_rid[AXI_ID_W-1];
 
-  assign axi_pool_rd_valid  = m_axi_rvalid && m_axi_rready;
-  assign axi_pool_rd.walker = m_axi_rid[WALKER_ID_W-1:0];
-  assign axi_pool_rd.excl   = rd_excl;
-  assign axi_pool_rd.rdata  = m_axi_rdata;
-  assign axi_pool_rd.error  = m_axi_rresp[1] || (rd_excl && (m_axi_rresp != AXI_RESP_EXOKAY));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_valid_q <= 1'b0;
+    else rd_valid_q <= rd_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_fire) begin
+      rd_q.walker <= m_axi_rid[WALKER_ID_W-1:0];
+      rd_q.excl   <= rd_excl;
+      rd_q.rdata  <= m_axi_rdata;
+      rd_q.error  <= m_axi_rresp[1] || (rd_excl && (m_axi_rresp != AXI_RESP_EXOKAY));
+    end
+  end
+
+  assign axi_pool_rd_valid = rd_valid_q;
+  assign axi_pool_rd       = rd_q;
 
   // ---------------------------------------------------------------------------
   // Write responses
   // ---------------------------------------------------------------------------
-  assign m_axi_bready       = active_q;
+  logic               wr_fire;
+  logic               wr_valid_q;
+  sst_mem_wr_status_e wr_status;
+  sst_mem_wr_rsp_t    wr_q;
 
-  assign axi_pool_wr_valid  = m_axi_bvalid && m_axi_bready;
-  assign axi_pool_wr.walker = m_axi_bid[WALKER_ID_W-1:0];
+  assign m_axi_bready = active_q;
+  assign wr_fire      = m_axi_bvalid && m_axi_bready;
 
   always_comb begin
     case (m_axi_bresp)
-      AXI_RESP_EXOKAY: axi_pool_wr.status = MEM_WR_DONE;
-      AXI_RESP_OKAY:   axi_pool_wr.status = MEM_WR_EXCL_FAIL;
-      default:         axi_pool_wr.status = MEM_WR_ERROR;
+      AXI_RESP_EXOKAY: wr_status = MEM_WR_DONE;
+      AXI_RESP_OKAY:   wr_status = MEM_WR_EXCL_FAIL;
+      default:         wr_status = MEM_WR_ERROR;
     endcase
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_valid_q <= 1'b0;
+    else wr_valid_q <= wr_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire) begin
+      wr_q.walker <= m_axi_bid[WALKER_ID_W-1:0];
+      wr_q.status <= wr_status;
+    end
+  end
+
+  assign axi_pool_wr_valid = wr_valid_q;
+  assign axi_pool_wr       = wr_q;
 
 endmodule

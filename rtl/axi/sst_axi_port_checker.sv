@@ -203,16 +203,56 @@ module sst_axi_port_checker
     1'b1, axi_pool_wr.walker
   }]);
 
+  // Responses reach the pool one cycle after their AXI transfer.
+  logic                   r_fire_q;
+  logic                   b_fire_q;
+  logic [   AXI_ID_W-1:0] rid_q;
+  logic [ AXI_DATA_W-1:0] rdata_q;
+  logic [            1:0] rresp_q;
+  logic [WALKER_ID_W-1:0] bid_q;
+  logic [            1:0] bresp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_fire_q <= 1'b0;
+      b_fire_q <= 1'b0;
+    end else begin
+      r_fire_q <= m_axi_rvalid && m_axi_rready;
+      b_fire_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rid_q   <= m_axi_rid;
+    rdata_q <= m_axi_rdata;
+    rresp_q <= m_axi_rresp;
+    bid_q   <= m_axi_bid[WALKER_ID_W-1:0];
+    bresp_q <= m_axi_bresp;
+  end
+
+  a_pool_rd_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_pool_rd_valid == r_fire_q);
+
+  a_pool_wr_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_pool_wr_valid == b_fire_q);
+
   a_pool_rd_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_pool_rd_valid |-> axi_pool_rd.rdata == m_axi_rdata
-                          && axi_pool_rd.error == (m_axi_rresp[1] || (axi_pool_rd.excl
-                                                   && m_axi_rresp != AXI_RESP_EXOKAY)));
+    axi_pool_rd_valid |-> {axi_pool_rd.excl, axi_pool_rd.walker} == rid_q && axi_pool_rd.rdata == rdata_q
+                          && axi_pool_rd.error == (rresp_q[1] || (axi_pool_rd.excl
+                                                   && rresp_q != AXI_RESP_EXOKAY)));
 
   a_pool_wr_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_pool_wr_valid |-> (axi_pool_wr.status == MEM_WR_ERROR) == m_axi_bresp[1]
-                          && (axi_pool_wr.status == MEM_WR_DONE) == (m_axi_bresp == AXI_RESP_EXOKAY));
+    axi_pool_wr_valid |-> axi_pool_wr.walker == bid_q
+                          && (axi_pool_wr.status == MEM_WR_ERROR) == bresp_q[1]
+                          && (axi_pool_wr.status == MEM_WR_DONE) == (bresp_q == AXI_RESP_EXOKAY));
+
+  // Ready never waits on the request, so it holds the same in a cycle with
+  // no request, and a request is never refused while every buffer has room.
+  a_pool_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    released_q && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid |-> axi_pool_req_ready);
 
   // ---------------------------------------------------------------------------
   // Channel handshakes

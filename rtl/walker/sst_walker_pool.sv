@@ -67,39 +67,78 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
-  logic          [N_WALKERS-1:0] ctx_free;
-  logic          [N_WALKERS-1:0] alloc_onehot;
-  logic                          alloc_possible;
-  logic          [ N_SLICES-1:0] slice_grant;
-  logic                          slice_grant_valid;
-  logic                          alloc_fire;
-  sst_walk_req_t                 alloc_req;
+  // Ready is an offer to one slice, registered a cycle ahead while a context
+  // is left free, so it never depends on the slice's request. A slice still
+  // waiting at the end of a cycle holds its request, so an offer to it is
+  // taken. With none waiting, the slice just served is offered again for its
+  // next walk, or else the next one in turn.
+  logic          [ N_WALKERS-1:0] ctx_free;
+  logic          [ N_WALKERS-1:0] alloc_onehot;
+  logic          [ N_WALKERS-1:0] free_left;
+  logic          [  N_SLICES-1:0] slice_accept;
+  logic          [  N_SLICES-1:0] slice_waiting;
+  logic          [  N_SLICES-1:0] offer_request;
+  logic          [  N_SLICES-1:0] offer_grant;
+  logic                           offer_next;
+  logic          [  N_SLICES-1:0] offer_q;
+  logic          [SLICE_ID_W-1:0] offer_slice;
+  logic          [SLICE_ID_W-1:0] offer_slice_q;
+  logic                           alloc_fire;
+  sst_walk_req_t                  alloc_req;
+  // the offer request is never empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           offer_grant_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_free
     assign ctx_free[walker] = (ctx_state[walker] == CTX_FREE);
   end
 
-  assign alloc_possible = active_q && (|ctx_free);
-  assign alloc_onehot   = ctx_free & ~(ctx_free - 1'b1);
+  assign alloc_onehot  = ctx_free & ~(ctx_free - 1'b1);
+  assign slice_accept  = slice_pool_walk_valid & offer_q;
+  assign alloc_fire    = |slice_accept;
+
+  assign slice_waiting = slice_pool_walk_valid & ~slice_accept;
+  assign offer_request = (|slice_waiting) ? slice_waiting : (alloc_fire ? slice_accept : '1);
+  assign free_left     = ctx_free & ~(alloc_fire ? alloc_onehot : '0);
+  assign offer_next    = active_q && (|free_left);
 
   sst_rr_arbiter #(
       .N(N_SLICES)
   ) u_slice_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (slice_pool_walk_valid),
-      .advance    (alloc_possible),
-      .grant      (slice_grant),
-      .grant_valid(slice_grant_valid)
+      .request    (offer_request),
+      .advance    (offer_next),
+      .grant      (offer_grant),
+      .grant_valid(offer_grant_valid)
   );
 
-  assign pool_slice_walk_ready = alloc_possible ? slice_grant : '0;
-  assign alloc_fire            = alloc_possible && slice_grant_valid;
+  always_comb begin
+    offer_slice = '0;
+    for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+      if (offer_grant[slice]) offer_slice |= SLICE_ID_W'(slice);
+    end
+  end
+
+  // The request mux takes the offered slice from its own index flops, so the
+  // ready flops drive little more than the ports.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q       <= '0;
+      offer_slice_q <= '0;
+    end else begin
+      offer_q <= offer_next ? offer_grant : '0;
+      if (offer_next) offer_slice_q <= offer_slice;
+    end
+  end
+
+  assign pool_slice_walk_ready = offer_q;
 
   always_comb begin
     alloc_req = '0;
     for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
-      if (slice_grant[slice]) alloc_req |= slice_pool_walk[slice];
+      if (offer_slice_q == SLICE_ID_W'(slice)) alloc_req |= slice_pool_walk[slice];
     end
   end
 
@@ -148,25 +187,28 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // Every walk the message may cover is marked at the end of the arrival
   // cycle, the walk being accepted in that cycle included. Done follows one
-  // cycle later, when the marks are in place.
+  // cycle later, when the marks are in place. The walk being accepted is
+  // neither stepped nor issued in that cycle, so only the marks of walks
+  // already held go to the step pipeline and the issue arbiter.
   logic [N_WALKERS-1:0] ctx_alloc;
+  logic [N_WALKERS-1:0] ctx_mark_held;
   logic [N_WALKERS-1:0] ctx_mark_now;
   logic [N_WALKERS-1:0] step_marked;
+  logic                 alloc_mark;
   logic [MAX_CORES-1:0] ring_done_q;
 
+  assign alloc_mark = ring_pool_msg_valid && sst_walk_marked_by(ring_pool_msg.fence, alloc_req.ctx);
+
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_mark
-    sst_ctx_t mark_ctx;
-    logic     mark_busy;
-    logic     mark_cover;
+    logic mark_cover;
 
     assign ctx_alloc[walker] = alloc_fire && alloc_onehot[walker];
-    assign mark_ctx = ctx_alloc[walker] ? alloc_req.ctx : ctx_walk[walker].req.ctx;
-    assign mark_busy = ctx_alloc[walker] || (ctx_state[walker] != CTX_FREE);
-    assign mark_cover = sst_walk_marked_by(ring_pool_msg.fence, mark_ctx);
-    assign ctx_mark_now[walker] = ring_pool_msg_valid && mark_busy && mark_cover;
+    assign mark_cover = sst_walk_marked_by(ring_pool_msg.fence, ctx_walk[walker].req.ctx);
+    assign ctx_mark_held[walker] = ring_pool_msg_valid && (ctx_state[walker] != CTX_FREE) && mark_cover;
+    assign ctx_mark_now[walker] = ctx_mark_held[walker] || (ctx_alloc[walker] && alloc_mark);
   end
 
-  assign step_marked = ctx_marked | ctx_mark_now;
+  assign step_marked = ctx_marked | ctx_mark_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ring_done_q <= '0;

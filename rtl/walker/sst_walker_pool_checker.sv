@@ -134,6 +134,25 @@ module sst_walker_pool_checker
   a_ready_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pool_slice_walk_ready));
 
+  // A slice left waiting at the end of a cycle in which a context stayed free
+  // is the one offered, or another waiting slice is.
+  logic [N_SLICES-1:0] walk_waiting_q;
+  logic                walk_room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_waiting_q <= '0;
+      walk_room_q    <= 1'b0;
+    end else begin
+      walk_waiting_q <= slice_pool_walk_valid & ~walk_accept;
+      walk_room_q    <= active_q && ($countones(ctx_free) > int'(|walk_accept));
+    end
+  end
+
+  a_offer_to_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((|walk_waiting_q) && walk_room_q) |-> ((pool_slice_walk_ready & walk_waiting_q) != '0));
+
   a_result_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     pool_slice_rsp_valid |-> walk_pending_q[pool_slice_rsp.slice][pool_slice_rsp.mshr]);

@@ -66,6 +66,15 @@ module tb_axi_env
   logic                               rvalid;
   logic                               rready;
 
+  // R and B transfers of the previous cycle
+  logic                               seen_rvalid;
+  logic            [    AXI_ID_W-1:0] seen_rid;
+  logic            [  AXI_DATA_W-1:0] seen_rdata;
+  logic            [             1:0] seen_rresp;
+  logic                               seen_bvalid;
+  logic            [    AXI_ID_W-1:0] seen_bid;
+  logic            [             1:0] seen_bresp;
+
   sst_axi_port #(
       .N_WALKERS(N_WALKERS)
   ) u_dut (
@@ -225,6 +234,8 @@ module tb_axi_env
     pool_accepted      = 1'b0;
     rvalid             = 1'b0;
     bvalid             = 1'b0;
+    seen_rvalid        = 1'b0;
+    seen_bvalid        = 1'b0;
   endtask
 
   // one new request when the port is free, from a random walker that may send
@@ -424,36 +435,37 @@ module tb_axi_env
       slave_w.push_back(wdata);
     end
 
-    // read responses
+    // read responses, delivered to the pool one cycle after their transfer
     if (rready !== 1'b1) $fatal(1, "axi W=%0d: RREADY low outside reset", N_WALKERS);
-    if (axi_pool_rd_valid !== rvalid)
+    if (axi_pool_rd_valid !== seen_rvalid)
       $fatal(1, "axi W=%0d: rd_valid %b", N_WALKERS, axi_pool_rd_valid);
-    if (rvalid) begin
+    if (seen_rvalid) begin
       logic        excl;
       logic        error;
       int unsigned walker;
-      excl = rid[AXI_ID_W-1];
-      walker = int'(rid[WALKER_ID_W-1:0]);
-      error  = (rresp == AXI_RESP_SLVERR) || (rresp == AXI_RESP_DECERR) || (excl && rresp != AXI_RESP_EXOKAY);
+      excl = seen_rid[AXI_ID_W-1];
+      walker = int'(seen_rid[WALKER_ID_W-1:0]);
+      error  = (seen_rresp == AXI_RESP_SLVERR) || (seen_rresp == AXI_RESP_DECERR)
+               || (excl && seen_rresp != AXI_RESP_EXOKAY);
       if (axi_pool_rd.walker !== WALKER_ID_W'(walker) || axi_pool_rd.excl !== excl
-          || axi_pool_rd.rdata !== rdata || axi_pool_rd.error !== error) begin
+          || axi_pool_rd.rdata !== seen_rdata || axi_pool_rd.error !== error) begin
         $fatal(1, "axi W=%0d: read response walker %0d excl %b error %b, expected %0d %b %b",
                N_WALKERS, axi_pool_rd.walker, axi_pool_rd.excl, axi_pool_rd.error, walker, excl,
                error);
       end
-      if (issue_of_id[rid] < last_returned_issue) count_out_of_order++;
-      last_returned_issue = issue_of_id[rid];
-      if (rresp[1]) count_read_error++;
+      if (issue_of_id[seen_rid] < last_returned_issue) count_out_of_order++;
+      last_returned_issue = issue_of_id[seen_rid];
+      if (seen_rresp[1]) count_read_error++;
       if (excl) begin
         if (excl_state[walker] != EXCL_READ)
           $fatal(1, "axi W=%0d: exclusive data for walker %0d unasked", N_WALKERS, walker);
         count_excl_reads++;
-        if (rresp == AXI_RESP_OKAY) count_excl_okay++;
+        if (seen_rresp == AXI_RESP_OKAY) count_excl_okay++;
         if (error) begin
           excl_state[walker] = EXCL_IDLE;
         end else begin
           excl_state[walker] = EXCL_WANT_WRITE;
-          excl_data[walker]  = rdata | 64'h40;
+          excl_data[walker]  = seen_rdata | 64'h40;
         end
       end else begin
         if (!read_busy[walker])
@@ -465,13 +477,13 @@ module tb_axi_env
 
     // write responses
     if (bready !== 1'b1) $fatal(1, "axi W=%0d: BREADY low outside reset", N_WALKERS);
-    if (axi_pool_wr_valid !== bvalid)
+    if (axi_pool_wr_valid !== seen_bvalid)
       $fatal(1, "axi W=%0d: wr_valid %b", N_WALKERS, axi_pool_wr_valid);
-    if (bvalid) begin
+    if (seen_bvalid) begin
       sst_mem_wr_status_e status;
       int unsigned        walker;
-      walker = int'(bid[WALKER_ID_W-1:0]);
-      case (bresp)
+      walker = int'(seen_bid[WALKER_ID_W-1:0]);
+      case (seen_bresp)
         AXI_RESP_EXOKAY: status = MEM_WR_DONE;
         AXI_RESP_OKAY:   status = MEM_WR_EXCL_FAIL;
         default:         status = MEM_WR_ERROR;
@@ -502,6 +514,14 @@ module tb_axi_env
         end
       endcase
     end
+
+    seen_rvalid = rvalid;
+    seen_rid    = rid;
+    seen_rdata  = rdata;
+    seen_rresp  = rresp;
+    seen_bvalid = bvalid;
+    seen_bid    = bid;
+    seen_bresp  = bresp;
 
     if (pool_axi_req_valid && axi_pool_req_ready) accept_pool();
   endtask

@@ -32,6 +32,8 @@ module tb_walker
   sst_mem_wr_rsp_t              axi_pool_wr;
   logic                         ring_pool_msg_valid;
   sst_inval_msg_t               ring_pool_msg;
+  logic                         ring_msg_valid_q;
+  sst_inval_msg_t               ring_msg_q;
   logic         [MAX_CORES-1:0] ring_retire;
   logic         [MAX_CORES-1:0] pool_ring_done;
   logic                         pool_regs_log_valid;
@@ -104,6 +106,9 @@ module tb_walker
   endclass
 
   walk_item send_queue[N_SLICES][$];
+  bit              slice_accepted_last[N_SLICES];
+  longint unsigned slice_accepted_cycle[N_SLICES];
+  int              back_to_back = 0;
   walk_item outstanding[N_SLICES][N_MSHR];
   int       outstanding_count;
   ad_update_t all_updates[$];
@@ -249,6 +254,17 @@ module tb_walker
     retire_request  = '0;
     excl_watch      = 0;
   end
+
+  // A message armed by a walk arrives in the cycle that walk is accepted.
+  // The offer is a pool flop, so it is known early in the cycle.
+  logic accept_message_armed;
+  int   accept_message_slice;
+  logic accept_message;
+
+  assign accept_message = accept_message_armed && slice_pool_walk_valid[accept_message_slice]
+      && pool_slice_walk_ready[accept_message_slice];
+  assign ring_pool_msg_valid = ring_msg_valid_q || accept_message;
+  assign ring_pool_msg = accept_message ? message_next : ring_msg_q;
 
   // Done must pulse exactly in the cycle after each message, for its issuer.
   // An exclusive first presented after the watched message is counted.
@@ -398,19 +414,20 @@ module tb_walker
     if (!rst_n) begin
       slice_pool_walk_valid <= '0;
       slice_pool_walk       <= '0;
-      ring_pool_msg_valid   <= 1'b0;
-      ring_pool_msg         <= '0;
+      ring_msg_valid_q      <= 1'b0;
+      ring_msg_q            <= '0;
+      accept_message_armed  <= 1'b0;
       ring_retire           <= '0;
       foreach (outstanding[slice, mshr]) outstanding[slice][mshr] = null;
       foreach (send_queue[slice]) send_queue[slice].delete();
       outstanding_count = 0;
     end else begin
       // ring node inputs, one cycle each
-      ring_pool_msg_valid <= 1'b0;
-      ring_retire         <= '0;
+      ring_msg_valid_q <= 1'b0;
+      ring_retire      <= '0;
       if (message_request) begin
-        ring_pool_msg_valid <= 1'b1;
-        ring_pool_msg       <= message_next;
+        ring_msg_valid_q <= 1'b1;
+        ring_msg_q       <= message_next;
         message_request = 0;
       end
       if (retire_request != '0) begin
@@ -460,8 +477,11 @@ module tb_walker
         end
       end
 
-      // acceptance and next request per slice
+      // acceptance and next request per slice; like an MSHR, a slice may
+      // present its next walk in the cycle after an acceptance
       for (int slice = 0; slice < N_SLICES; slice++) begin
+        bit taken;
+        taken = 0;
         if (slice_pool_walk_valid[slice] && pool_slice_walk_ready[slice]) begin
           walk_item item;
           item = send_queue[slice].pop_front();
@@ -471,9 +491,15 @@ module tb_walker
           foreach (model.updates[index]) all_updates.push_back(model.updates[index]);
           outstanding[slice][slice_pool_walk[slice].mshr] = item;
           outstanding_count++;
+          if (slice_accepted_last[slice] && slice_accepted_cycle[slice] == cycle - 1) back_to_back++;
+          slice_accepted_last[slice]  = 1;
+          slice_accepted_cycle[slice] = cycle;
           item.accepted = cycle;
           slice_pool_walk_valid[slice] <= 1'b0;
-        end else if (!slice_pool_walk_valid[slice] && send_queue[slice].size() > 0) begin
+          if (item.message_on_send) accept_message_armed <= 1'b0;
+          taken = 1;
+        end
+        if ((taken || !slice_pool_walk_valid[slice]) && send_queue[slice].size() > 0) begin
           int mshr;
           mshr = -1;
           for (int candidate = 0; candidate < N_MSHR; candidate++) begin
@@ -488,8 +514,8 @@ module tb_walker
             slice_pool_walk_valid[slice] <= 1'b1;
             slice_pool_walk[slice]       <= req;
             if (send_queue[slice][0].message_on_send) begin
-              ring_pool_msg_valid <= 1'b1;
-              ring_pool_msg       <= message_next;
+              accept_message_armed <= 1'b1;
+              accept_message_slice <= slice;
             end
           end
         end
@@ -1749,6 +1775,8 @@ module tb_walker
       if (log_count[cause] == 0) $fatal(1, "no fault-log record of cause %s", sst_log_cause_e'(cause));
     end
     if (log_implicit == 0) $fatal(1, "no implicit guest-page fault logged");
+    if (back_to_back == 0) $fatal(1, "no slice had walks accepted in consecutive cycles");
+    $display("%0d walks accepted in the cycle after one of the same slice", back_to_back);
     $display("fault-log records checked: page %0d, guest-page %0d (implicit %0d), access %0d, retry limit %0d",
              log_count[LOG_PAGE], log_count[LOG_GUEST_PAGE], log_implicit, log_count[LOG_ACCESS],
              log_count[LOG_AD_RETRY]);
