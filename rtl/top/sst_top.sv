@@ -267,7 +267,7 @@ module sst_top
   logic          [N_SLICES-1:0] slice_pool_walk_valid;
   sst_walk_req_t [N_SLICES-1:0] slice_pool_walk;
   logic          [N_SLICES-1:0] pool_slice_walk_ready;
-  logic                         pool_slice_rsp_valid;
+  logic          [N_SLICES-1:0] pool_slice_rsp_valid;
   sst_walk_rsp_t                pool_slice_rsp;
 
   for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_slice
@@ -286,7 +286,7 @@ module sst_top
       .slice_pool_walk_valid   (slice_pool_walk_valid[slice]),
       .slice_pool_walk         (slice_pool_walk[slice]),
       .pool_slice_walk_ready   (pool_slice_walk_ready[slice]),
-      .pool_slice_rsp_valid    (pool_slice_rsp_valid && (pool_slice_rsp.slice == SLICE_ID_W'(unsigned'(slice)))),
+      .pool_slice_rsp_valid    (pool_slice_rsp_valid[slice]),
       .pool_slice_rsp          (pool_slice_rsp),
       .ring_slice_msg_valid    (ring_slice_msg_valid[slice]),
       .ring_slice_msg          (ring_slice_msg[slice]),

@@ -20,7 +20,7 @@ module sst_walker_pool
     input  logic          [N_SLICES-1:0] slice_pool_walk_valid,
     input  sst_walk_req_t [N_SLICES-1:0] slice_pool_walk,
     output logic          [N_SLICES-1:0] pool_slice_walk_ready,
-    output logic                         pool_slice_rsp_valid,
+    output logic          [N_SLICES-1:0] pool_slice_rsp_valid,
     output sst_walk_rsp_t                pool_slice_rsp,
 
     // memory port
@@ -513,12 +513,14 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  logic          rsp_valid_q;
-  sst_walk_rsp_t rsp_q;
+  // The valid is decoded per slice ahead of its flop, because the slices have
+  // no time left to decode it themselves.
+  logic [N_SLICES-1:0] rsp_valid_q;
+  sst_walk_rsp_t       rsp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rsp_valid_q <= 1'b0;
-    else rsp_valid_q <= rsp_valid;
+    if (!rst_n) rsp_valid_q <= '0;
+    else rsp_valid_q <= rsp_valid ? (N_SLICES'(1'b1) << rsp.slice) : '0;
   end
 
   always_ff @(posedge clk) begin

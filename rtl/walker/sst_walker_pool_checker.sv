@@ -18,7 +18,7 @@ module sst_walker_pool_checker
     input logic            [ N_SLICES-1:0] slice_pool_walk_valid,
     input sst_walk_req_t   [ N_SLICES-1:0] slice_pool_walk,
     input logic            [ N_SLICES-1:0] pool_slice_walk_ready,
-    input logic                            pool_slice_rsp_valid,
+    input logic            [ N_SLICES-1:0] pool_slice_rsp_valid,
     input sst_walk_rsp_t                   pool_slice_rsp,
     input logic                            pool_axi_req_valid,
     input sst_mem_req_t                    pool_axi_req,
@@ -55,8 +55,10 @@ module sst_walker_pool_checker
   // ---------------------------------------------------------------------------
   logic [N_SLICES-1:0][N_MSHR-1:0] walk_pending_q;
   logic [N_SLICES-1:0]             walk_accept;
+  logic                            rsp_any;
 
   assign walk_accept = slice_pool_walk_valid & pool_slice_walk_ready;
+  assign rsp_any     = |pool_slice_rsp_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +67,7 @@ module sst_walker_pool_checker
       for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
         if (walk_accept[slice]) walk_pending_q[slice][slice_pool_walk[slice].mshr] <= 1'b1;
       end
-      if (pool_slice_rsp_valid) walk_pending_q[pool_slice_rsp.slice][pool_slice_rsp.mshr] <= 1'b0;
+      if (rsp_any) walk_pending_q[pool_slice_rsp.slice][pool_slice_rsp.mshr] <= 1'b0;
     end
   end
 
@@ -155,25 +157,29 @@ module sst_walker_pool_checker
 
   a_result_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pool_slice_rsp_valid |-> walk_pending_q[pool_slice_rsp.slice][pool_slice_rsp.mshr]);
+    rsp_any |-> walk_pending_q[pool_slice_rsp.slice][pool_slice_rsp.mshr]);
 
   a_result_slice_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pool_slice_rsp_valid |-> (32'(pool_slice_rsp.slice) < N_SLICES));
+    rsp_any |-> (32'(pool_slice_rsp.slice) < N_SLICES));
+
+  a_result_valid_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_any |-> (pool_slice_rsp_valid == (N_SLICES'(1'b1) << pool_slice_rsp.slice)));
 
   a_dropped_bare :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pool_slice_rsp_valid && pool_slice_rsp.dropped)
+    (rsp_any && pool_slice_rsp.dropped)
       |-> (!pool_slice_rsp.rewalk && pool_slice_rsp.result.fault == FAULT_NONE));
 
   a_log_with_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pool_regs_log_valid |-> (pool_slice_rsp_valid && !pool_slice_rsp.dropped
+    pool_regs_log_valid |-> (rsp_any && !pool_slice_rsp.dropped
       && (pool_slice_rsp.rewalk || pool_slice_rsp.result.fault != FAULT_NONE)));
 
   a_rewalk_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pool_slice_rsp_valid && pool_slice_rsp.rewalk) |-> (pool_slice_rsp.result.fault == FAULT_NONE));
+    (rsp_any && pool_slice_rsp.rewalk) |-> (pool_slice_rsp.result.fault == FAULT_NONE));
 
   // ---------------------------------------------------------------------------
   // Step pipeline

@@ -21,7 +21,10 @@ module tb_walker
   logic          [N_SLICES-1:0] slice_pool_walk_valid;
   sst_walk_req_t [N_SLICES-1:0] slice_pool_walk;
   logic          [N_SLICES-1:0] pool_slice_walk_ready;
-  logic                         pool_slice_rsp_valid;
+  logic          [N_SLICES-1:0] pool_slice_rsp_valid;
+  logic                         rsp_any;
+
+  assign rsp_any = |pool_slice_rsp_valid;
   sst_walk_rsp_t                pool_slice_rsp;
   logic                         pool_axi_req_valid;
   sst_mem_req_t                 pool_axi_req;
@@ -436,8 +439,8 @@ module tb_walker
       end
 
       // results
-      if (pool_regs_log_valid && !pool_slice_rsp_valid) $fatal(1, "fault-log record without a walk result");
-      if (pool_slice_rsp_valid && pool_slice_rsp.dropped) begin
+      if (pool_regs_log_valid && !rsp_any) $fatal(1, "fault-log record without a walk result");
+      if (rsp_any && pool_slice_rsp.dropped) begin
         walk_item item;
         item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
         if (item == null) $fatal(1, "dropped result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
@@ -452,7 +455,7 @@ module tb_walker
         item.dropped = 1;
         item.done    = 1;
         drop_count++;
-      end else if (pool_slice_rsp_valid) begin
+      end else if (rsp_any) begin
         walk_item item;
         item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
         if (item == null) $fatal(1, "result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
