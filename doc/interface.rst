@@ -202,8 +202,12 @@ also carries a budget. A signal that leaves a flop, or a flop and one gate,
 gives its driving unit 30 % of the period and its receiving unit 70 %. Two
 paths cross a unit within one cycle by design, and their budgets are split
 along the path as the table below gives. No other path may pass from an input
-of a unit to one of its outputs in the same cycle. Minimum delays are 5 % on
-unit inputs and 0 % on unit outputs, because both ends are flops of the block.
+of a unit to one of its outputs in the same cycle. The walker pool therefore
+offers its walk ready to one slice at a time from a flop, the memory port's
+request ready needs room on every AXI channel, and the memory port registers R
+and B before the walker pool, which adds one cycle to every walk access.
+Minimum delays are 1.5 % on unit inputs (the fastest clock-to-q of the
+library) and 0 % on unit outputs, because both ends are flops of the block.
 
 ==========================================  ========  ========  ========
 Path                                        Driver    Crossbar  Receiver
@@ -910,7 +914,9 @@ walker pool accepts it, and the result is checked in the cycle it reaches the MS
 The check uses the MSHR's page and context with the first-stage size and global bit of
 the result. A fault or rewalk has no leaf and is tested as a non-global 512 GiB
 translation of its context. A covered result, or one that the pool returns with
-``dropped`` set, is neither filled nor answered. The MSHR keeps its waiters and sends
+``dropped`` set, is neither installed nor answered. The fill of a covered result still
+writes the way it chose, because the check ends late in the cycle, and leaves that way
+invalid. The MSHR keeps its waiters and sends
 the walk again once its own response has arrived and the descriptors it waits for have
 retired. A result marked by the pool waits for every watched descriptor that is still
 active, because the slice cannot tell which one marked it. Faults are answered but

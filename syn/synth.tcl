@@ -49,9 +49,10 @@ hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # The modules named in SYN_KEEP_MODULES (name prefixes) are mapped one at a
 # time and flattened afterwards, so OpenSTA still times the unit whole. ABC
-# did not finish within thirty minutes on the flattened L2 slice. Everything
-# else, RAM wrappers included, is flattened into its kept parent, so that a
-# net crossing a kept boundary has few loads that ABC could not buffer.
+# did not finish within thirty minutes on the flattened L2 slice. ABC counts
+# a module output as one load, so everything else, RAM wrappers included, is
+# flattened into its kept parent, and a net crossing a kept boundary reaches
+# only a few modules.
 foreach module $keep_modules {
   setattr -mod -set keep_hierarchy 1 "${module}*"
 }

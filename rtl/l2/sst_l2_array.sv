@@ -27,17 +27,20 @@ module sst_l2_array
     /* verilator lint_on UNUSEDSIGNAL */
 
     // compare stage
-    input  logic          [   VPN_W-1:0] compare_vpn,
-    input  logic          [  ASID_W-1:0] compare_asid,
-    input  logic          [VM_TAG_W-1:0] compare_ctx_tag,
-    input  sst_ctx_t                     compare_ctx,
-    output logic                         hit,
-    output logic                         hit_dirty,
-    output logic          [WAY_ID_W-1:0] hit_way,
-    output sst_l2_entry_t                hit_entry,
+    input  logic          [   VPN_W-1:0]              compare_vpn,
+    input  logic          [  ASID_W-1:0]              compare_asid,
+    input  logic          [VM_TAG_W-1:0]              compare_ctx_tag,
+    input  sst_ctx_t                                  compare_ctx,
+    input  logic          [         1:0][N_BANKS-1:0] compare_cover,
+    output logic                                      hit,
+    output logic                                      hit_covered,
+    output logic                                      hit_dirty,
+    output logic          [WAY_ID_W-1:0]              hit_way,
+    output sst_l2_entry_t                             hit_entry,
 
     // fill
     input  logic                         fill_valid,
+    input  logic                         fill_cancel,
     input  sst_l2_entry_t                fill_entry,
     input  logic          [VM_TAG_W-1:0] fill_ctx_tag,
     input  logic                         fill_way_forced,
@@ -143,7 +146,9 @@ module sst_l2_array
   // ---------------------------------------------------------------------------
   // A context clear and a fill can meet on one way. The fill is applied after
   // it because its context tag is never the one being cleared. Invalidation
-  // clears are applied after the fill, so an invalidation wins.
+  // clears are applied after the fill, so an invalidation wins. A cancelled
+  // fill has already overwritten its way's payload, so it leaves the way
+  // invalid.
   logic [SETS-1:0][WAYS-1:0] inval_clear;
 
   always_comb begin
@@ -177,7 +182,7 @@ module sst_l2_array
         end
       end
       if (fill_valid) begin
-        valid_q[fill_set][fill_victim] <= 1'b1;
+        valid_q[fill_set][fill_victim] <= !fill_cancel;
         pointer_q[fill_set]            <= fill_victim + 1'b1;
       end
       for (int unsigned set = 0; set < SETS; set++) begin
@@ -235,6 +240,7 @@ module sst_l2_array
   sst_l2_entry_t    way_entry [WAYS];
   logic [WAYS-1:0]  way_match;
   logic [WAYS-1:0]  way_dirty;
+  logic [WAYS-1:0]  way_covered;
   logic [WAYS-1:0]  way_select;
   logic [WAYS-1:0]  candidates;
 
@@ -252,6 +258,7 @@ module sst_l2_array
           && (((way_entry[way].vpn ^ compare_vpn) & ~sst_l2_offset_mask(way_entry[way].leaf.level))
           == '0);
       way_dirty[way] = sst_ad_ok(ACCESS_STORE, compare_ctx, way_entry[way].leaf);
+      way_covered[way] = compare_cover[way_entry[way].leaf.s1_perm.g][way_entry[way].leaf.s1_level];
     end
   end
 
@@ -272,7 +279,8 @@ module sst_l2_array
     end
   end
 
-  assign hit       = |way_match;
-  assign hit_dirty = |(way_match & way_dirty);
+  assign hit         = |way_match;
+  assign hit_dirty   = |(way_match & way_dirty);
+  assign hit_covered = |(way_select & way_covered);
 
 endmodule

@@ -17,6 +17,7 @@ module sst_l2_ctx_table
     // allocation
     input  logic [VM_TABLE_SIZE-1:0] pinned,
     output logic                     alloc_valid,
+    output logic [     VM_TAG_W-1:0] alloc_ctx_tag,
 
     // entries, read by the invalidation engine
     output logic            [VM_TABLE_SIZE-1:0] table_valid,
@@ -80,6 +81,7 @@ module sst_l2_ctx_table
   end
 
   assign alloc_valid    = lookup_valid && !(|match);
+  assign alloc_ctx_tag  = victim_tag;
   assign lookup_ctx_tag = (|match) ? match_tag : victim_tag;
 
   // ---------------------------------------------------------------------------

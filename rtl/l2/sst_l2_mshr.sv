@@ -54,6 +54,7 @@ module sst_l2_mshr
 
     // fill
     output logic                           fill_valid,
+    output logic                           fill_cancel,
     output sst_l2_entry_t                  fill_entry,
     output logic            [VM_TAG_W-1:0] fill_ctx_tag,
     output sst_l2_way_ref_t                fill_way_ref
@@ -91,7 +92,6 @@ module sst_l2_mshr
   logic [N_MSHR-1:0]    match;
   logic [MSHR_ID_W-1:0] lookup_match_id;
   logic [N_MSHR-1:0]    free_select;
-  logic [MSHR_ID_W-1:0] free_id;
 
   always_comb begin
     lookup_match_id = '0;
@@ -105,13 +105,6 @@ module sst_l2_mshr
   assign lookup_match = |match;
   assign free_select  = ~busy & (busy + 1'b1);
   assign free_valid   = ~&busy;
-
-  always_comb begin
-    free_id = '0;
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
-      if (free_select[id]) free_id = free_id | MSHR_ID_W'(id);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Result stage
@@ -134,29 +127,62 @@ module sst_l2_mshr
     if (pool_slice_rsp_valid) result_q <= pool_slice_rsp;
   end
 
+  // ---------------------------------------------------------------------------
+  // Result coverage key and fill fields
+  // ---------------------------------------------------------------------------
+  // The MSHR's own fields are read in the response cycle and held with the
+  // result, so the check and the fill start from flops. They cannot change in
+  // between, because an MSHR with a walk out is busy. A fault or rewalk
+  // carries no usable leaf, so it is tested as a non-global 512 GiB
+  // translation, the widest key its context can have.
+  sst_ctx_t                       response_ctx;
+  sst_leaf_t                      response_leaf;
+  logic                           response_usable;
+  sst_cover_key_t                 response_key;
+  sst_cover_key_t                 result_key_q;
+  logic                           result_fill_ok_q;
+  logic            [   VPN_W-1:0] result_fill_vpn_q;
+  logic            [  ASID_W-1:0] result_fill_asid_q;
+  logic            [VM_TAG_W-1:0] result_ctx_tag_q;
+  sst_l2_way_ref_t                result_way_ref_q;
+
+  assign response_ctx = ctx_q[pool_slice_rsp.mshr];
+  assign response_leaf = pool_slice_rsp.result.leaf;
+  assign response_usable = !pool_slice_rsp.rewalk && (pool_slice_rsp.result.fault == FAULT_NONE);
+  assign response_key.virt = response_ctx.virt;
+  assign response_key.vmid = response_ctx.vmid;
+  assign response_key.asid = response_ctx.asid;
+  assign response_key.vpn = vpn_q[pool_slice_rsp.mshr];
+  assign response_key.is_global = response_usable && response_leaf.s1_perm.g;
+  assign response_key.s1_level = response_usable ? response_leaf.s1_level : LEVEL_512G;
+
+  // Faults and leaves without A in an active stage are not cached.
+  always_ff @(posedge clk) begin
+    if (pool_slice_rsp_valid) begin
+      result_key_q <= response_key;
+      result_fill_ok_q <= (pool_slice_rsp.result.fault == FAULT_NONE) && sst_ad_ok(
+          ACCESS_LOAD, response_ctx, response_leaf
+      );
+      result_fill_vpn_q <= vpn_q[pool_slice_rsp.mshr] & ~sst_l2_offset_mask(response_leaf.level);
+      result_fill_asid_q <= asid_q[pool_slice_rsp.mshr];
+      result_ctx_tag_q <= ctx_tag_q[pool_slice_rsp.mshr];
+      result_way_ref_q <= way_ref_q[pool_slice_rsp.mshr];
+    end
+  end
+
   // A result the pool marked, or one that a watched invalidation covers, is
-  // neither filled nor answered. The MSHR keeps its waiters and walks again.
-  assign drop     = result_valid_q && (result_q.dropped || check_drop);
-  assign complete = result_valid_q && !result_q.rewalk && !drop;
-  assign rewalk   = result_valid_q && result_q.rewalk && !drop;
+  // neither installed nor answered. The MSHR keeps its waiters and walks again.
+  assign drop         = result_valid_q && (result_q.dropped || check_drop);
+  assign complete     = result_valid_q && !result_q.rewalk && !drop;
+  assign rewalk       = result_valid_q && result_q.rewalk && !drop;
 
   // ---------------------------------------------------------------------------
-  // Result coverage key
+  // Result check
   // ---------------------------------------------------------------------------
-  // A fault or rewalk carries no usable leaf, so it is tested as a non-global
-  // 512 GiB translation, the widest key its context can have.
-  logic leaf_usable;
-
-  assign leaf_usable         = !result_q.rewalk && (result_q.result.fault == FAULT_NONE);
-  assign check_valid         = result_valid_q;
-  assign check_mshr          = result_q.mshr;
-  assign check_marked        = result_q.dropped;
-  assign check_key.virt      = ctx_q[result_q.mshr].virt;
-  assign check_key.vmid      = ctx_q[result_q.mshr].vmid;
-  assign check_key.asid      = ctx_q[result_q.mshr].asid;
-  assign check_key.vpn       = vpn_q[result_q.mshr];
-  assign check_key.is_global = leaf_usable && result_q.result.leaf.s1_perm.g;
-  assign check_key.s1_level  = leaf_usable ? result_q.result.leaf.s1_level : LEVEL_512G;
+  assign check_valid  = result_valid_q;
+  assign check_mshr   = result_q.mshr;
+  assign check_marked = result_q.dropped;
+  assign check_key    = result_key_q;
 
   // ---------------------------------------------------------------------------
   // Walk dispatch
@@ -244,11 +270,13 @@ module sst_l2_mshr
 
       if (drop) state_q[result_q.mshr] <= MSHR_DROPPED;
 
-      if (join_valid) waiters_q[lookup_match_id] <= waiters_q[lookup_match_id] | waiter_bit;
-
-      if (alloc_valid) begin
-        state_q[free_id]   <= MSHR_PENDING;
-        waiters_q[free_id] <= waiter_bit;
+      // match and free_select are one-hot and enable their entries directly
+      for (int unsigned id = 0; id < N_MSHR; id++) begin
+        if (join_valid && match[id]) waiters_q[id] <= waiters_q[id] | waiter_bit;
+        if (alloc_valid && free_select[id]) begin
+          state_q[id]   <= MSHR_PENDING;
+          waiters_q[id] <= waiter_bit;
+        end
       end
 
       // A join to the entry being completed is carried by this completion.
@@ -259,15 +287,20 @@ module sst_l2_mshr
     end
   end
 
+  // The first free entry takes the compare-stage request in every cycle, so
+  // the late miss decision enables only the state and waiter flops. A free
+  // entry's fields are never read.
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      vpn_q[free_id]      <= lookup_vpn;
-      asid_q[free_id]     <= lookup_asid;
-      ctx_tag_q[free_id]  <= lookup_ctx_tag;
-      ctx_q[free_id]      <= alloc_ctx;
-      attr_q[free_id]     <= alloc_attr;
-      way_ref_q[free_id]  <= alloc_way_ref;
-      first_l1_q[free_id] <= waiter_l1;
+    for (int unsigned id = 0; id < N_MSHR; id++) begin
+      if (free_select[id]) begin
+        vpn_q[id]      <= lookup_vpn;
+        asid_q[id]     <= lookup_asid;
+        ctx_tag_q[id]  <= lookup_ctx_tag;
+        ctx_q[id]      <= alloc_ctx;
+        attr_q[id]     <= alloc_attr;
+        way_ref_q[id]  <= alloc_way_ref;
+        first_l1_q[id] <= waiter_l1;
+      end
     end
   end
 
@@ -277,15 +310,17 @@ module sst_l2_mshr
   logic [DEST_W-1:0] complete_dest;
 
   assign complete_dest = waiters_q[result_q.mshr]
-      | ((join_valid && lookup_match_id == result_q.mshr) ? waiter_bit : '0);
+      | ((join_valid && match[result_q.mshr]) ? waiter_bit : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slice_xbar_cpl_valid <= 1'b0;
     else slice_xbar_cpl_valid <= complete;
   end
 
+  // The lane is loaded on every result, so the late drop decision reaches
+  // only the valid flop.
   always_ff @(posedge clk) begin
-    if (complete) begin
+    if (result_valid_q) begin
       slice_xbar_cpl.dest       <= complete_dest;
       slice_xbar_cpl.rsp.retry  <= 1'b0;
       slice_xbar_cpl.rsp.result <= result_q.result;
@@ -295,18 +330,16 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // Fill
   // ---------------------------------------------------------------------------
-  // Faults and leaves without A in an active stage are not cached.
-  sst_leaf_t fill_leaf;
+  // The write does not wait for the coverage check, which ends late in the
+  // cycle. A fill that the check drops is cancelled instead, and the array
+  // leaves its way invalid.
+  assign fill_valid = result_valid_q && !result_q.rewalk && !result_q.dropped && result_fill_ok_q;
+  assign fill_cancel = check_drop;
 
-  assign fill_leaf = result_q.result.leaf;
-  assign fill_valid = complete && (result_q.result.fault == FAULT_NONE) && sst_ad_ok(
-      ACCESS_LOAD, ctx_q[result_q.mshr], fill_leaf
-  );
-
-  assign fill_entry.vpn = vpn_q[result_q.mshr] & ~sst_l2_offset_mask(fill_leaf.level);
-  assign fill_entry.asid = asid_q[result_q.mshr];
-  assign fill_entry.leaf = fill_leaf;
-  assign fill_ctx_tag = ctx_tag_q[result_q.mshr];
-  assign fill_way_ref = way_ref_q[result_q.mshr];
+  assign fill_entry.vpn = result_fill_vpn_q;
+  assign fill_entry.asid = result_fill_asid_q;
+  assign fill_entry.leaf = result_q.result.leaf;
+  assign fill_ctx_tag = result_ctx_tag_q;
+  assign fill_way_ref = result_way_ref_q;
 
 endmodule

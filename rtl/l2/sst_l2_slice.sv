@@ -106,6 +106,7 @@ module sst_l2_slice
   logic        [     VM_TAG_W-1:0] compare_ctx_tag_q;
   logic        [     VM_TAG_W-1:0] read_ctx_tag;
   logic                            ctx_alloc;
+  logic        [     VM_TAG_W-1:0] ctx_alloc_tag;
   logic        [VM_TABLE_SIZE-1:0] mshr_pinned;
   logic        [VM_TABLE_SIZE-1:0] ctx_pinned;
 
@@ -125,6 +126,7 @@ module sst_l2_slice
       .lookup_ctx_tag(read_ctx_tag),
       .pinned        (ctx_pinned),
       .alloc_valid   (ctx_alloc),
+      .alloc_ctx_tag (ctx_alloc_tag),
       .table_valid   (ctx_valid),
       .table_key     (ctx_key)
   );
@@ -179,6 +181,8 @@ module sst_l2_slice
   // ---------------------------------------------------------------------------
   logic            [      N_BANKS-1:0]                                bank_hit;
   logic            [      N_BANKS-1:0]                                bank_hit_dirty;
+  logic            [      N_BANKS-1:0]                                bank_hit_covered;
+  logic            [              1:0][    N_BANKS-1:0]               cover_active;
   logic            [     WAY_ID_W-1:0]                                bank_hit_way      [N_BANKS];
   sst_l2_entry_t                                                      bank_hit_entry    [N_BANKS];
   logic            [      N_BANKS-1:0]                                bank_fill;
@@ -195,6 +199,7 @@ module sst_l2_slice
   logic            [VM_TABLE_SIZE-1:0]                                flash_scope;
 
   logic                                                               fill_valid;
+  logic                                                               fill_cancel;
   sst_l2_entry_t                                                      fill_entry;
   logic            [     VM_TAG_W-1:0]                                fill_ctx_tag;
   sst_l2_way_ref_t                                                    fill_way_ref;
@@ -222,18 +227,21 @@ module sst_l2_slice
         .compare_asid(compare_req_q.ctx.asid),
         .compare_ctx_tag(compare_ctx_tag_q),
         .compare_ctx(compare_req_q.ctx),
+        .compare_cover(cover_active),
         .hit(bank_hit[bank]),
+        .hit_covered(bank_hit_covered[bank]),
         .hit_dirty(bank_hit_dirty[bank]),
         .hit_way(bank_hit_way[bank]),
         .hit_entry(bank_hit_entry[bank]),
         .fill_valid(bank_fill[bank]),
+        .fill_cancel(fill_cancel),
         .fill_entry(fill_entry),
         .fill_ctx_tag(fill_ctx_tag),
         .fill_way_forced(fill_way_ref.valid && (fill_way_ref.bank == BANK_ID_W'(unsigned'(bank)))),
         .fill_way(fill_way_ref.way),
         .fill_way_used(bank_fill_way[bank]),
         .clear_valid(ctx_alloc),
-        .clear_ctx_tag(read_ctx_tag),
+        .clear_ctx_tag(ctx_alloc_tag),
         .scan_row(scan_row[bank]),
         .scan_valid(scan_valid[bank][ENTRIES-1:0]),
         .scan_ctx_tag(scan_ctx_tag[bank][ENTRIES-1:0]),
@@ -295,27 +303,28 @@ module sst_l2_slice
   assign bank_select     = bank_candidates & ~(bank_candidates - 1'b1);
 
   always_comb begin
-    hit_entry = '0;
-    hit_bank  = '0;
-    hit_way   = '0;
+    hit_entry   = '0;
+    hit_bank    = '0;
+    hit_way     = '0;
+    hit_covered = 1'b0;
     for (int unsigned bank = 0; bank < N_BANKS; bank++) begin
       if (bank_select[bank]) begin
-        hit_entry = hit_entry | bank_hit_entry[bank];
-        hit_bank  = hit_bank | BANK_ID_W'(bank);
-        hit_way   = hit_way | bank_hit_way[bank];
+        hit_entry   = hit_entry | bank_hit_entry[bank];
+        hit_bank    = hit_bank | BANK_ID_W'(bank);
+        hit_way     = hit_way | bank_hit_way[bank];
+        hit_covered = hit_covered | bank_hit_covered[bank];
       end
     end
   end
 
   // A hit that an active invalidation covers is answered as a miss, because
-  // the engine may not have reached its entry yet.
+  // the engine may not have reached its entry yet. The covered pairs are
+  // merged over the issuers ahead of the compare, and every way looks up its
+  // own pair, so the selected entry is not on the path.
   always_comb begin
-    hit_covered = 1'b0;
+    cover_active = '0;
     for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
-      if (desc_active[issuer]
-          && compare_cover_q[issuer][hit_entry.leaf.s1_perm.g][hit_entry.leaf.s1_level]) begin
-        hit_covered = 1'b1;
-      end
+      if (desc_active[issuer]) cover_active = cover_active | compare_cover_q[issuer];
     end
   end
 
@@ -378,6 +387,7 @@ module sst_l2_slice
       .slice_xbar_cpl_valid (slice_xbar_cpl_valid),
       .slice_xbar_cpl       (slice_xbar_cpl),
       .fill_valid           (fill_valid),
+      .fill_cancel          (fill_cancel),
       .fill_entry           (fill_entry),
       .fill_ctx_tag         (fill_ctx_tag),
       .fill_way_ref         (fill_way_ref)

@@ -302,7 +302,7 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .mshr_state             (u_mshr.state_q),
     .mshr_result_valid      (u_mshr.result_valid_q),
     .mshr_result            (u_mshr.result_q),
-    .fill_valid             (fill_write),
+    .fill_valid             (fill_write && !fill_cancel),
     .holder_wait            (holder_wait),
     .mshr_drop              (u_mshr.drop),
     .mshr_complete          (u_mshr.complete),
