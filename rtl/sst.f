@@ -13,6 +13,7 @@ rtl/l2/sst_l2_ctx_table.sv
 rtl/l2/sst_l2_mshr.sv
 rtl/l2/sst_inval_engine.sv
 rtl/l2/sst_l2_slice.sv
+rtl/xbar/sst_xbar_request_lane.sv
 rtl/xbar/sst_xbar.sv
 rtl/axi/sst_axi_port.sv
 rtl/l1/sst_l1_array.sv

@@ -39,38 +39,26 @@ module sst_xbar
   // ---------------------------------------------------------------------------
   for (genvar slice = 0; slice < N_SLICES; slice++) begin : g_request_lane
     logic        [N_L1-1:0] request;
+    sst_l2_req_t [N_L1-1:0] request_data;
     logic        [N_L1-1:0] grant;
-    logic                   grant_valid;
-    sst_l2_req_t            winner;
 
     for (genvar l1 = 0; l1 < N_L1; l1++) begin : g_request
       assign request[l1]                  = l1_xbar_req_valid[l1][slice];
+      assign request_data[l1]             = l1_xbar_req[l1][slice];
       assign xbar_l1_req_ready[l1][slice] = grant[l1];
     end
 
-    // The arbiter advances on every grant, because a slice registers every
-    // request it is shown.
-    sst_rr_arbiter #(
-        .N(N_L1)
-    ) u_arbiter (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (request),
-        .advance    (1'b1),
-        .grant      (grant),
-        .grant_valid(grant_valid)
+    sst_xbar_request_lane #(
+        .N_L1(N_L1)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .request     (request),
+        .request_data(request_data),
+        .grant       (grant),
+        .grant_valid (xbar_slice_req_valid[slice]),
+        .winner      (xbar_slice_req[slice])
     );
-
-    // one-hot select
-    always_comb begin
-      winner = '0;
-      for (int unsigned l1 = 0; l1 < N_L1; l1++) begin
-        if (grant[l1]) winner = winner | l1_xbar_req[l1][slice];
-      end
-    end
-
-    assign xbar_slice_req_valid[slice] = grant_valid;
-    assign xbar_slice_req[slice]       = winner;
   end
 
   // ---------------------------------------------------------------------------

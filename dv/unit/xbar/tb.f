@@ -1,5 +1,5 @@
 rtl/pkg/sst_pkg.sv
-rtl/common/sst_rr_arbiter.sv
+rtl/xbar/sst_xbar_request_lane.sv
 rtl/xbar/sst_xbar.sv
 rtl/xbar/sst_xbar_checker.sv
 dv/unit/xbar/tb_xbar_env.sv

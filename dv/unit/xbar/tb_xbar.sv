@@ -9,7 +9,7 @@ module tb_xbar;
   localparam int unsigned SETS_2M = 32;
 
   logic       clk;
-  logic [3:0] done;
+  logic [4:0] done;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -44,6 +44,13 @@ module tb_xbar;
   ) u_env_16x4 (
       .clk (clk),
       .done(done[3])
+  );
+  tb_xbar_env #(
+      .N_CORES (10),
+      .N_SLICES(2)
+  ) u_env_10x2 (
+      .clk (clk),
+      .done(done[4])
   );
 
   // ---------------------------------------------------------------------------

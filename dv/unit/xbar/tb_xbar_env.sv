@@ -133,13 +133,18 @@ module tb_xbar_env
                winner);
       end
 
+      // wait bound, counted on the crossbar's own grants
       for (int unsigned l1 = 0; l1 < N_L1; l1++) begin
         granted_last[l1][slice] = expected_ready[l1];
-        if (!l1_xbar_req_valid[l1][slice] || expected_ready[l1]) begin
+        if (!l1_xbar_req_valid[l1][slice] || xbar_l1_req_ready[l1][slice]) begin
           waited[l1][slice] = 0;
-        end else begin
+        end else if (xbar_slice_req_valid[slice]) begin
           waited[l1][slice]++;
           if (waited[l1][slice] > worst_wait) worst_wait = waited[l1][slice];
+          if (waited[l1][slice] > N_L1 - 1) begin
+            $fatal(1, "xbar %0dx%0d: L1 %0d waits at slice %0d after %0d grants to others",
+                   N_CORES, N_SLICES, l1, slice, waited[l1][slice]);
+          end
         end
       end
       if (winner >= 0) begin
