@@ -18,6 +18,37 @@ SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                -CFLAGS -O1
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Unit and top-level testbenches are verilated without --build, and their C++
+# is compiled by a sub-make. Under make -j a unit's sub-make shares this make's
+# job slots and JOBS is not used. A top-level build always runs TOP_JOBS jobs,
+# because in a shared pool it would get one slot and end minutes after the rest.
+TOP_JOBS       ?= $(JOBS)
+VERILATE_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  --x-assign unique --x-initial unique --output-groups 0
+
+# The evaluation code is compiled at the level given, the initialisation code
+# at -O0.
+# Verilator inlines a testbench's tasks into its initial block, and gcc takes
+# minutes on such a coroutine at -O1 (12 MB in the top level, 4 MB in the
+# walker bench), so a file over 3 MB that holds a coroutine is compiled at -O0.
+# gcc refuses a precompiled header built at another level and then reads the
+# header named on its command line, so that header is written too.
+sim_make        = for header in $(1)/*__pch.h; do for kind in fast slow; do test -f $$header.$$kind \
+                  || echo "\#include \"$$(basename $$header)\"" > $$header.$$kind; done; done; \
+                  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
+                  $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+                  'OPT_FAST=$$(if $$(filter $$(SIM_O0_OBJS),$$@),-O0,$(3))' \
+                  SIM_O0_OBJS="$$(cd $(1) && grep -l '^VlCoroutine' $$(find . -maxdepth 1 -name '*.cpp' -size +3M) /dev/null \
+                  | sed 's,^./,,; s,cpp$$,o,')" sim
+
+# C++ object cache, shared by every build below BUILD and by the mutant
+# copies, whose objects differ from the product's in a few files only
+OBJCACHE          ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR    ?= $(CURDIR)
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
+
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
@@ -78,11 +109,12 @@ elab-%:
 # Each testbench prints "RESULT: PASS <name>" as its last act and exits 0.
 # The crossbar bench holds four full crossbars, whose C++ takes three times
 # longer to compile at -O1 than its run takes at -O0.
-UNIT_FLAGS_xbar := -CFLAGS -O0
+UNIT_OPT_xbar := -O0
 
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) $(UNIT_FLAGS_$*) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
+	+{ $(VERILATOR) $(VERILATE_FLAGS) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
+	  && $(call sim_make,$(BUILD)/unit-$*,tb_$*,$(or $(UNIT_OPT_$*),-O1)); } \
 	  > $(BUILD)/unit-$*/build.log 2>&1 || (tail -40 $(BUILD)/unit-$*/build.log; echo BUILD FAILED; exit 1)
 	$(BUILD)/unit-$*/sim $(RUN_FLAGS) > $(BUILD)/unit-$*/run.log 2>&1; \
 	  status=$$?; tail -20 $(BUILD)/unit-$*/run.log; \
@@ -113,12 +145,16 @@ MUTANT_CHECKS   := $(addprefix mutant-,$(MUTANT_ROWS_CI))
 mutants: $(addprefix mutants-,$(MUTANT_UNITS))
 
 mutants-%:
-	bash scripts/mutants_run.sh $* $(abspath $(BUILD))/mutants-$*
+	+bash scripts/mutants_run.sh $* $(abspath $(BUILD))/mutants-$*
 	@$(PASS)
 
-# one row, so that CI runs the rows side by side
+# One row, so that CI runs the rows side by side. A row waits for its test to
+# pass on the product, whose objects its own build then finds in the cache.
+MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print "mutant-" $$1 ":" $$8 }' dv/mutants/table.tsv)
+$(foreach row,$(MUTANT_TESTS),$(eval $(row)))
+
 mutant-%:
-	bash scripts/mutants_run.sh - $(abspath $(BUILD))/mutant-$* $*
+	+bash scripts/mutants_run.sh - $(abspath $(BUILD))/mutant-$* $*
 	@$(PASS)
 
 # -----------------------------------------------------------------------------
@@ -126,8 +162,14 @@ mutant-%:
 # -----------------------------------------------------------------------------
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
 
+# The top-level builds and the longest checks start first, so that the run
+# ends with short checks filling the free job slots.
+CI_FIRST := $(TOP_SIMS) elab-default elab-slices3 lint-verilator-default lint-verilator-slices3 \
+            elab-odd $(UNIT_CHECKS) $(TOP_RUNS_FIRST) $(MUTANT_CHECKS)
+CI_ORDER := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_CHECKS))
+
 print-checks:
 	@echo $(CI_CHECKS)
 
 ci:
-	-$(MAKE) -k $(CI_CHECKS)
+	-$(MAKE) -k $(CI_ORDER)

@@ -62,6 +62,9 @@ PY
     echo "MUTANT $id killed by $test"
     killed=$((killed + 1))
   fi
+
+  # keep the logs, drop the objects and precompiled headers
+  find "$copy/build" \( -name '*.o' -o -name '*.gch' -o -name '*.a' \) -delete 2> /dev/null
 done < <(grep -v '^#' "$table")
 
 echo "unit $unit${only_id:+ row $only_id}: $killed killed, $survived survived, $broken not built"

@@ -6,9 +6,10 @@ TOP_TB_F   := dv/tb/tb.f
 TOP_LIST   := dv/tests/cases/top_tests.txt
 TOP_BUILDS := $(BUILDS)
 
-# The C++ of a full build takes far longer to compile at -O1 than the tests
-# take to run, so the top level is compiled at -O0.
-TOP_SIM_FLAGS := $(SIM_FLAGS) -CFLAGS -O0 -CFLAGS -I$(abspath sw)
+TOP_SIM_FLAGS := $(VERILATE_FLAGS) -CFLAGS -I$(abspath sw)
+
+# The tests run five times faster at -O1 than at -O0.
+TOP_SIM_OPT   := -O1
 
 
 TOP_SOURCES := $(filter-out +%,$(shell cat $(RTL_F) $(wildcard $(CHECKERS_F)) $(TOP_TB_F) 2>/dev/null)) $(TOP_TB_F) $(RTL_F) \
@@ -22,6 +23,13 @@ top_seed  = $(shell awk '$$1 == "$(1)" { print $$2 }' $(TOP_LIST))
 
 TOP_CHECKS += $(TOP_RUNS)
 
+# largest builds and longest runs first, for CI
+TOP_SIMS       := $(foreach build,default slices3 odd small,$(BUILD)/top-$(build)/sim)
+TOP_LONG       := ring_bound_all_cores measure_walk_reads ring_fence_at_last_pte ring_walk_cache_insert_race \
+                  ring_l2_hit_during_fences regs_cache_enables ring_walk_result_after_retire os_nested \
+                  regs_fault_log os_host
+TOP_RUNS_FIRST := $(foreach test,$(TOP_LONG),$(filter top-%-$(test),$(TOP_RUNS)))
+
 .PHONY: top-tests
 
 # -----------------------------------------------------------------------------
@@ -30,9 +38,10 @@ TOP_CHECKS += $(TOP_RUNS)
 define TOP_BUILD_RULES
 $(BUILD)/top-$(1)/sim: $(TOP_SOURCES)
 	@mkdir -p $(BUILD)/top-$(1)
-	$(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
-	  --top-module tb_top -o sim > $(BUILD)/top-$(1)/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
+	+{ $(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
+	  --top-module tb_top -o sim \
+	  && $$(call sim_make,$(BUILD)/top-$(1),tb_top,$(TOP_SIM_OPT),-j$(TOP_JOBS)); } \
+	  > $(BUILD)/top-$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
 
 top-$(1)-%: $(BUILD)/top-$(1)/sim
 	@rm -f $(BUILD)/pass/$$@
