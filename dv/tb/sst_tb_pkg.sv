@@ -84,6 +84,7 @@ package sst_tb_pkg;
     int unsigned     slice;
     int unsigned     ahead;
     longint          reads_at_accept;
+    bit              ad_either;
   endclass
 
   // Stale translation left by a page-table edit, cleared by its fence
@@ -195,6 +196,8 @@ package sst_tb_pkg;
     int     completion_worst;
     longint hits_by_port      [N_PORTS];
     longint stale_before_ack;
+    longint ad_either_answers;
+    longint ad_stale_answers;
     int     fast_limit = 10;
 
     // ---------------------------------------------------------------------
@@ -224,11 +227,28 @@ package sst_tb_pkg;
     bit           watch_edits;
     int unsigned  edit_limit = 512;
 
+    // Values that hardware A/D writes replaced. An L1 may keep a copy with A
+    // or D still clear, which with hardware update disabled gives a fault.
+    sst_ref_write_t ad_history [$];
+    int unsigned    ad_history_limit = 256;
+
+    // ---------------------------------------------------------------------
+    // Context reuse by one hart
+    // ---------------------------------------------------------------------
+    // The L1s compare no roots, so a core must not send an ASID or VMID with
+    // another root until a fence has removed the old one. The last root per
+    // context is kept to catch a test that breaks this rule, and the earlier
+    // ones to explain an answer that reflects them.
+    sst_ctx_t     hart_ctx     [MAX_CORES][string];
+    sst_ctx_t     hart_old_ctx [MAX_CORES][string][$];
+    bit           hart_reuse_trace;
+
     function new();
       axi    = new();
       memory = new();
       model  = new(memory);
       foreach (port_enable[p]) port_enable[p] = 1'b1;
+      hart_reuse_trace = $test$plusargs("CONTEXT_REUSE_TRACE");
     endfunction
 
     // ---------------------------------------------------------------------
@@ -304,11 +324,42 @@ package sst_tb_pkg;
           restore_edits(saved);
         end
       end
+      // A walk in flight across a HW_AD_EN write may still use the old value
+      if (!allowed) begin
+        hw_ad_enable = !hw_ad_enable;
+        allowed      = update_allowed_any(addr, set_bits, 1'b1);
+        hw_ad_enable = !hw_ad_enable;
+      end
       if (!allowed) begin
         error($sformatf("memory: A/D write to %h (%h -> %h) allowed by no outstanding request", addr, old_data,
                         new_data));
       end
+      ad_history.push_back('{addr: {addr[PA_W-1:3], 3'b000}, old_value: old_data, new_value: new_data});
+      if (ad_history.size() > ad_history_limit) void'(ad_history.pop_front());
       memory_write(addr, new_data);
+    endfunction
+
+    // A PTE as it was before one of the hardware A/D writes explains the answer
+    function bit ad_history_match(sst_tb_request record, sst_tb_outcome_t seen, bit from_completion);
+      sst_ref_write_t saved[$];
+      bit             found;
+      bit             journal;
+      journal           = memory.journal_on;
+      memory.journal_on = 1'b0;
+      found             = 1'b0;
+      for (int i = ad_history.size() - 1; i >= 0 && !found; i--) begin
+        saved = '{'{addr: ad_history[i].addr, old_value: memory.read(ad_history[i].addr), new_value: '0}};
+        memory.write(ad_history[i].addr, ad_history[i].old_value);
+        found = (state_verdict(record, seen, from_completion) == 2);
+        if (!found && record.ad_either) begin
+          hw_ad_enable = !hw_ad_enable;
+          found        = (state_verdict(record, seen, from_completion) == 2);
+          hw_ad_enable = !hw_ad_enable;
+        end
+        restore_edits(saved);
+      end
+      memory.journal_on = journal;
+      return found;
     endfunction
 
     function void block_write_competitor(sst_tb_addr_t addr, logic [63:0] data, longint now);
@@ -348,13 +399,32 @@ package sst_tb_pkg;
       return result;
     endfunction
 
-    function bit update_allowed_any(sst_tb_addr_t addr, logic [63:0] bits);
+    function bit update_allowed_any(sst_tb_addr_t addr, logic [63:0] bits, bit either_only = 1'b0);
       for (int p = 0; p < N_PORTS; p++) begin
         for (int t = 0; t < N_TAGS; t++) begin
-          if (outstanding[p][t] != null && update_allowed(outstanding[p][t].req, addr, bits)) return 1'b1;
+          if (outstanding[p][t] == null || (either_only && !outstanding[p][t].ad_either)) continue;
+          if (update_allowed(outstanding[p][t].req, addr, bits)) return 1'b1;
         end
       end
       return 1'b0;
+    endfunction
+
+    // A HW_AD_EN write reaches walks that start after it. A request that is
+    // outstanding when the write lands may see either value.
+    function void ad_switch(bit enable);
+      hw_ad_enable = enable;
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int t = 0; t < N_TAGS; t++) if (outstanding[p][t] != null) outstanding[p][t].ad_either = 1'b1;
+      end
+    endfunction
+
+    function int unsigned ad_either_count();
+      int unsigned count;
+      count = 0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int t = 0; t < N_TAGS; t++) if (outstanding[p][t] != null && outstanding[p][t].ad_either) count++;
+      end
+      return count;
     endfunction
 
     function bit update_allowed(sst_lookup_req_t req, sst_tb_addr_t addr, logic [63:0] bits);
@@ -414,6 +484,12 @@ package sst_tb_pkg;
       // Invariant 3: the page tables as they are now, or as they were before
       // an edit whose fence is not yet acknowledged
       verdict = state_verdict(record, seen, from_completion);
+      if (verdict != 2 && record.ad_either) begin
+        hw_ad_enable = !hw_ad_enable;
+        if (state_verdict(record, seen, from_completion) == 2) verdict = 2;
+        hw_ad_enable = !hw_ad_enable;
+        if (verdict == 2) ad_either_answers++;
+      end
       if (verdict == 2) begin
         if (seen.fault == FAULT_ACCESS) access_faults++;
         if (seen.fault == FAULT_NONE) ad_checks++;
@@ -421,6 +497,10 @@ package sst_tb_pkg;
       end
       if (live_state_match(record, seen, from_completion)) begin
         stale_before_ack++;
+        return;
+      end
+      if (seen.fault != FAULT_NONE && ad_history_match(record, seen, from_completion)) begin
+        ad_stale_answers++;
         return;
       end
       if (fence_armed && stale_match(record, seen)) return;
@@ -441,9 +521,26 @@ package sst_tb_pkg;
                         result.ad_updates[0].value));
         return;
       end
-      error($sformatf("%s: %s\n    expected %s\n    seen     %s\n    model    %s s1 perm %b g perm %b", where,
+      error($sformatf("%s: %s\n    expected %s\n    seen     %s\n    model    %s s1 perm %b g perm %b%s", where,
                       req_string(record.req), outcome_string(expected), outcome_string(seen), result.sprint(),
-                      result.s1_perm, result.g_perm));
+                      result.s1_perm, result.g_perm, old_root_match(record, seen, from_completion)));
+    endfunction
+
+    // Names the earlier root of the same context when its tables explain the answer
+    function string old_root_match(sst_tb_request record, sst_tb_outcome_t seen, bit from_completion);
+      string         key;
+      sst_ref_result result;
+      key = hart_key(record.req.ctx);
+      if (!hart_old_ctx[record.core].exists(key)) return "";
+      foreach (hart_old_ctx[record.core][key][i]) begin
+        sst_ctx_t old_ctx;
+        old_ctx = hart_old_ctx[record.core][key][i];
+        result  = model.translate(record.req.va, record.req.attr, old_ctx, hw_ad_enable);
+        if (outcome_match(outcome_of(result, from_completion), seen))
+          return $sformatf("\n    matches root %h (G-stage root %h), which core %0d used for this context before",
+                           old_ctx.s1_root, old_ctx.g_root, record.core);
+      end
+      return "";
     endfunction
 
     // 0: no match, 1: the translation matches but an A/D update is still
@@ -561,6 +658,8 @@ package sst_tb_pkg;
     function void port_reset(int unsigned core, int unsigned port);
       int unsigned index;
       index = port_index(core, port);
+      hart_ctx[core].delete();
+      hart_old_ctx[core].delete();
       for (int t = 0; t < N_TAGS; t++) outstanding[index][t] = null;
       retry_queue[index].delete();
       presented[index] = 1'b0;
@@ -603,6 +702,7 @@ package sst_tb_pkg;
       record.reads_at_accept = axi.reads;
       record.slice           = sst_slice_of(req.va[OFFSET_W+:VPN_W], sst_ctx_normalize(req.ctx).vmid, n_slices);
       outstanding[index][req.tag] = record;
+      hart_context(core, req);
       presented[index]   = 1'b0;
       hit_due[index]     = 1'b1;
       hit_due_tag[index] = req.tag;
@@ -745,6 +845,62 @@ package sst_tb_pkg;
     endfunction
 
     // ---------------------------------------------------------------------
+    // Context reuse
+    // ---------------------------------------------------------------------
+    function string hart_key(sst_ctx_t ctx);
+      sst_ctx_t normalized;
+      normalized = sst_ctx_normalize(ctx);
+      return $sformatf("%0d/%h/%h/%0d/%0d", normalized.virt, normalized.vmid, normalized.asid, normalized.s1_mode,
+                       normalized.g_mode);
+    endfunction
+
+    function void hart_context(int unsigned core, sst_lookup_req_t req);
+      string    key;
+      sst_ctx_t ctx;
+      sst_ctx_t last;
+      ctx = sst_ctx_normalize(req.ctx);
+      key = hart_key(ctx);
+      if (hart_ctx[core].exists(key)) begin
+        last = hart_ctx[core][key];
+        if (last.s1_root != ctx.s1_root || last.g_root != ctx.g_root) begin
+          hart_old_ctx[core][key].push_back(last);
+          if (hart_reuse_trace)
+            $display("TRACE @%0d: core %0d sends context %s with root %h (G-stage root %h) after root %h (G-stage root %h), with no fence in between",
+                     cycle, core, key, ctx.s1_root, ctx.g_root, last.s1_root, last.g_root);
+          else
+            error($sformatf("testbench: core %0d sends context %s with root %h (G-stage root %h) while its L1s may still hold root %h (G-stage root %h), with no fence in between",
+                            core, key, ctx.s1_root, ctx.g_root, last.s1_root, last.g_root));
+        end
+      end
+      hart_ctx[core][key] = ctx;
+    endfunction
+
+    // A fence that empties the L1s of a context lets a core reuse it
+    function bit fence_clears_context(sst_fence_t fence, sst_ctx_t ctx);
+      bit scope;
+      scope = fence.virt ? (ctx.virt && ctx.vmid == fence.vmid) : !ctx.virt;
+      case (fence.kind)
+        FENCE_VS_ASID: return scope && ctx.asid == fence.asid;
+        FENCE_VS_ALL:  return scope;
+        FENCE_G_GPA:   return ctx.virt && (fence.all_vmids || ctx.vmid == fence.vmid);
+        FENCE_G_VMID:  return ctx.virt && ctx.vmid == fence.vmid;
+        FENCE_G_ALL:   return ctx.virt;
+        default:       return 1'b0;
+      endcase
+    endfunction
+
+    function void hart_fenced(sst_fence_t fence);
+      for (int core = 0; core < n_cores; core++) begin
+        string keys[$];
+        foreach (hart_ctx[core][key]) if (fence_clears_context(fence, hart_ctx[core][key])) keys.push_back(key);
+        foreach (keys[k]) begin
+          hart_ctx[core].delete(keys[k]);
+          if (hart_old_ctx[core].exists(keys[k])) hart_old_ctx[core].delete(keys[k]);
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------
     // Fence port callbacks
     // ---------------------------------------------------------------------
     function void fence_reset(int unsigned core);
@@ -787,7 +943,10 @@ package sst_tb_pkg;
       fence_busy[core] = 1'b0;
       fence_acks++;
       fence_latency.push_back(int'(cycle - fence_issue[core]));
-      if (fence_current[core] != null) fence_current[core].ack_cycle = cycle;
+      if (fence_current[core] != null) begin
+        fence_current[core].ack_cycle = cycle;
+        hart_fenced(fence_current[core].fence);
+      end
       foreach (stale[i]) begin
         if (stale[i].fence_core == core && stale[i].fence_serial == fence_serial[core] && stale[i].ack_cycle < 0)
           stale[i].ack_cycle = cycle;

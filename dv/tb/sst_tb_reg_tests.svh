@@ -1711,3 +1711,232 @@
              warm, warm < WALK_READ_GOAL ? "PASS" : "MISS");
     $display("MEASURE make test: walk reads per two-stage miss, 16-VM workload, walk caches disabled %0.2f", cold);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // regs_log_saturation
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OVERFLOW_MAX = 65535;
+
+  // Loads and fetches to distinct pages of a space with no mapping, spread
+  // over every port. No two share a page, so each is one faulting walk and
+  // one record.
+  task automatic empty_page_faults(input sst_pt_space space, input sst_word_t base, ref longint next_page,
+                                   input int unsigned count, ref log_expect_t expected[$], input bit keep);
+    sst_log_cause_e cause;
+    bit             implicit;
+    bit [55:0]      gpa;
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned     l1;
+      sst_lookup_req_t req;
+      l1  = int'(next_page % longint'(2 * N_CORES));
+      req = make_req(base + (sst_word_t'(next_page) << PAGE_SHIFT) + 64'h18,
+                     make_attr(l1 % 2 ? ACCESS_LOAD : ACCESS_FETCH, PRIV_S), space.ctx());
+      if (!walk_fault_of(req, cause, implicit, gpa) || cause != LOG_PAGE)
+        $fatal(1, "regs_log_saturation: page %0d of the empty space does not fault", next_page);
+      env.push(l1 / 2, l1 % 2, req);
+      if (keep) log_expect_add(expected, req, l1);
+      next_page++;
+    end
+    drain(8 * count + 4000);
+    tick(8);
+  endtask
+
+  function automatic int unsigned overflow_of(longint walks);
+    longint dropped;
+    dropped = walks - longint'(LOG_DEPTH);
+    if (dropped < 0) return 0;
+    return (dropped > longint'(OVERFLOW_MAX)) ? OVERFLOW_MAX : int'(dropped);
+  endfunction
+
+  task automatic test_regs_log_saturation();
+    sst_pt_space space;
+    sst_word_t   base;
+    longint      next_page;
+    longint      walks;
+    log_expect_t first[$];
+    log_expect_t probe[$];
+    log_expect_t late[$];
+    log_expect_t unused[$];
+    log_seen_t   records[$];
+    log_seen_t   head;
+    log_seen_t   again;
+    bit [31:0]   word;
+    int unsigned count;
+    longint      start;
+
+    header_load();
+    if (cycle_limit < 3000000) cycle_limit = 3000000;
+    space = builder.new_host_space(MODE_SV39, ASID_W'(16'h0c01));
+    base  = 64'h0000_0010_0000_0000;
+    env.axi.latency_min = 1;
+    env.axi.latency_max = 2;
+    next_page = 0;
+    start     = env.cycle;
+
+    // eight records fill the log
+    empty_page_faults(space, base, next_page, LOG_DEPTH, first, 1'b1);
+    log_count(count);
+    if (count != LOG_DEPTH) env.error($sformatf("regs_log_saturation: %0d records after 8 faults", count));
+    reg_expect("LOG_OVERFLOW", overflow_of(next_page), "eight faults into an empty log");
+    log_read_head(head);
+    records = '{head};
+    probe   = first;
+    log_match(probe, records, "regs_log_saturation head", 1'b0);
+
+    // three short of saturation
+    empty_page_faults(space, base, next_page, OVERFLOW_MAX - 3, unused, 1'b0);
+    walks = next_page;
+    reg_expect("LOG_OVERFLOW", overflow_of(walks), "three short of saturation");
+    reg_read("IRQ_STATUS", word);
+    if (field_get("IRQ_STATUS", "OVERFLOW", word) != 1) env.error("regs_log_saturation: IRQ_STATUS.OVERFLOW not set");
+    log_count(count);
+    if (count != LOG_DEPTH) env.error($sformatf("regs_log_saturation: %0d records in a full log", count));
+    log_read_head(again);
+    if (again != head) env.error($sformatf("regs_log_saturation: head record changed while records were dropped: %s",
+                                           log_string(again)));
+
+    // past saturation the count holds
+    for (int step = 0; step < 3; step++) begin
+      empty_page_faults(space, base, next_page, step == 0 ? 3 : 7, unused, 1'b0);
+      reg_read("LOG_OVERFLOW", word);
+      $display("INFO regs_log_saturation: %0d faulting walks, LOG_OVERFLOW %0d", next_page, word);
+      if (word != overflow_of(next_page))
+        env.error($sformatf("regs_log_saturation: LOG_OVERFLOW %0d after %0d faulting walks, expected %0d", word,
+                            next_page, overflow_of(next_page)));
+    end
+
+    // cleared, it counts again from zero
+    reg_write("LOG_CTRL", field_put("LOG_CTRL", "CLEAR_OVERFLOW", '0, 1));
+    reg_expect("LOG_OVERFLOW", '0, "after CLEAR_OVERFLOW at saturation");
+    empty_page_faults(space, base, next_page, 2, unused, 1'b0);
+    reg_expect("LOG_OVERFLOW", 2, "two drops after the clear");
+
+    // the log still holds the first eight records and takes new ones once popped
+    log_drain(records);
+    if (records.size() != LOG_DEPTH) env.error($sformatf("regs_log_saturation: %0d records popped, expected 8",
+                                                         records.size()));
+    log_match(first, records, "regs_log_saturation first records", 1'b1);
+    empty_page_faults(space, base, next_page, 3, late, 1'b1);
+    log_drain(records);
+    log_match(late, records, "regs_log_saturation after the drain", 1'b1);
+    reg_expect("LOG_OVERFLOW", 2, "no drop into an emptied log");
+    reg_write("IRQ_STATUS", 32'h3);
+    reg_write("LOG_CTRL", field_put("LOG_CTRL", "CLEAR_OVERFLOW", '0, 1));
+    $display("INFO regs_log_saturation: %0d faulting walks in %0d cycles", next_page, env.cycle - start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // regs_hw_ad_switch
+  // ---------------------------------------------------------------------------
+  function automatic bit [7:0] pick_flags(bit [7:0] choices[$]);
+    return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  // One miss at a time per port, so the walks in flight drain within a phase
+  task automatic feed_sparse(int unsigned cycles, int unsigned percent);
+    env.miss_limit = 1;
+    repeat (cycles) begin
+      if (env.cycle >= phase_end) next_phase();
+      for (int core = 0; core < N_CORES; core++) begin
+        for (int port = 0; port < 2; port++) begin
+          if (env.stimulus[env.port_index(core, port)].size() == 0 && $urandom_range(99) < percent)
+            env.push(core, port, pick_local(core, port));
+        end
+      end
+      tick();
+    end
+    env.miss_limit = L1_MISS;
+  endtask
+
+  task automatic test_regs_hw_ad_switch();
+    sst_pt_space host;
+    sst_pt_vm    vm;
+    sst_pt_vm    cold_vm;
+    sst_pt_space guest;
+    sst_pt_space cold_guest;
+    bit [7:0]    s1_choices[$];
+    bit [7:0]    g_choices[$];
+    bit [7:0]    g_no_a;
+    bit [7:0]    g_no_d;
+    bit [31:0]   ctrl;
+    bit          enable;
+    int unsigned quiet_phases;
+    longint      enabled_writes;
+    longint      either_before;
+
+    header_load();
+    g_no_a     = FLAG_V | FLAG_R | FLAG_W | FLAG_X | FLAG_U;
+    g_no_d     = g_no_a | FLAG_A;
+    s1_choices = '{FLAGS_AD_CLEAR, FLAGS_AD_CLEAR, FLAGS_D_CLEAR, FLAGS_RWX_AD, FLAG_V | FLAG_R | FLAG_W | FLAG_U};
+    g_choices  = '{g_no_a, g_no_d, FLAGS_URWX_AD};
+
+    // host pages, guest pages with either stage's A or D clear, and guest
+    // table pages whose G-stage leaf has A clear
+    host = builder.new_host_space(MODE_SV48, ASID_W'(16'h0c21));
+    for (int p = 0; p < 160; p++) void'(builder.map_random(host, LEVEL_4K, pick_flags(s1_choices)));
+    for (int p = 0; p < 4; p++) void'(builder.map_random(host, LEVEL_2M, pick_flags(s1_choices)));
+    vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h0c22));
+    guest = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0c23));
+    for (int p = 0; p < 96; p++)
+      void'(builder.map_guest(guest, builder.random_va(guest, LEVEL_4K), LEVEL_4K, pick_flags(s1_choices), LEVEL_4K,
+                              pick_flags(g_choices), 1));
+    builder.guest_table_g_flags = g_no_a;
+    cold_vm    = builder.new_vm(MODE_SV48, VMID_W'(14'h0c24));
+    cold_guest = builder.new_guest_space(cold_vm, MODE_SV39, ASID_W'(16'h0c25));
+    for (int p = 0; p < 48; p++)
+      void'(builder.map_guest(cold_guest, builder.random_va(cold_guest, LEVEL_4K), LEVEL_4K, pick_flags(s1_choices),
+                              LEVEL_4K, pick_flags(g_choices), 1));
+    builder.guest_table_g_flags = FLAGS_URW_AD;
+    traffic_spaces = '{host, guest, cold_guest};
+    picker.unmapped_pct = 4;
+    hot_percent_calm    = 60;
+    hot_percent_storm   = 10;
+    env.axi.latency_min = 1;
+    env.axi.latency_max = 6;
+
+    // The write lands while every port has misses in flight. A request
+    // outstanding at that moment may see either value, and the scoreboard
+    // checks it against both. Later requests see only the new one.
+    reg_read("CTRL", ctrl);
+    enable         = 1'b1;
+    quiet_phases   = 0;
+    enabled_writes = 0;
+    either_before  = env.ad_either_answers;
+    fork
+      feed_sparse(16 * 900 + 200, 20);
+      for (int phase = 0; phase < 16; phase++) begin
+        longint switch_end;
+        longint writes_before;
+        longint exclusive_before;
+        switch_end = env.cycle + longint'($urandom_range(900, 600));
+        enable     = !enable;
+        reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, enable));
+        env.ad_switch(enable);
+        if (enable) begin
+          writes_before = env.axi.writes;
+          while (env.cycle < switch_end) tick();
+          enabled_writes += env.axi.writes - writes_before;
+        end else begin
+          // Once no request from before the write is left, nothing writes
+          while (env.ad_either_count() != 0 && env.cycle < switch_end) tick();
+          if (env.ad_either_count() == 0) begin
+            writes_before    = env.axi.writes;
+            exclusive_before = env.axi.exclusive_reads;
+            while (env.cycle < switch_end) tick();
+            quiet_phases++;
+            if (env.axi.writes != writes_before || env.axi.exclusive_reads != exclusive_before)
+              env.error($sformatf("regs_hw_ad_switch: %0d A/D writes and %0d exclusive reads with HW_AD_EN clear and no earlier request left",
+                                  env.axi.writes - writes_before, env.axi.exclusive_reads - exclusive_before));
+          end else begin
+            while (env.cycle < switch_end) tick();
+          end
+        end
+      end
+    join
+    drain();
+    $display("INFO regs_hw_ad_switch: 16 writes of HW_AD_EN, %0d A/D writes while enabled, %0d quiet disabled phases, %0d answers that only the earlier value explains, %0d faults from a copy older than a hardware A/D write",
+             enabled_writes, quiet_phases, env.ad_either_answers - either_before, env.ad_stale_answers);
+    if (!enable) env.error("regs_hw_ad_switch: HW_AD_EN left clear");
+    if (enabled_writes == 0) env.error("regs_hw_ad_switch: no A/D write while HW_AD_EN was set");
+    if (quiet_phases == 0) env.error("regs_hw_ad_switch: no disabled phase outlived the walks in flight");
+  endtask

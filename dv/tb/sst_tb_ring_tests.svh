@@ -797,6 +797,13 @@ task automatic test_ring_bound_all_cores();
       int          busiest;
       int          quietest;
       int          walkers;
+
+      // The fresh tables reuse the two ASIDs, and the L1s compare no roots,
+      // so the OS fences every host translation first.
+      if (host_spaces.size() != 0) begin
+        env.fence_queue[0].push_back(make_fence(FENCE_VS_ALL, null));
+        wait_fences();
+      end
       host_spaces.delete();
       build_host_spaces(2, 64);
       traffic_spaces = host_spaces;
@@ -832,6 +839,57 @@ task automatic test_ring_bound_all_cores();
                         bound_of(kinds[k]));
       drain(20000);
     end
+  end
+endtask
+
+// An ASID handed to a new page table after a fence. The L1s compare no roots,
+// so an entry of the old table that survived the fence would answer for the
+// new one. Round 0 fences by ASID over local pages, round 1 fences every host
+// translation over global ones.
+task automatic test_ring_asid_reuse();
+  sst_level_e levels[$];
+  env.axi.latency_min = 2;
+  env.axi.latency_max = 6;
+  levels = '{LEVEL_512G, LEVEL_1G, LEVEL_2M, LEVEL_4K, LEVEL_4K, LEVEL_2M};
+  for (int round = 0; round < 2; round++) begin
+    sst_pt_space   old_space;
+    sst_pt_space   new_space;
+    sst_pt_mapping pages[$];
+    sst_word_t     probes[$];
+    bit [7:0]      flags;
+    longint        hits_before;
+    flags     = (round == 1) ? (FLAGS_RWX_AD | FLAG_G) : FLAGS_RWX_AD;
+    old_space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0c31 + round));
+    foreach (levels[l]) pages.push_back(builder.map_random(old_space, levels[l], flags));
+    foreach (pages[p]) begin
+      probes.push_back(pages[p].va + (offset_in(pages[p]) & ~sst_word_t'(12'hfff)) + 64'h100);
+      probes.push_back(pages[p].va + (offset_in(pages[p]) & ~sst_word_t'(12'hfff)) + 64'h800);
+    end
+    foreach (probes[p]) touch_all(old_space, probes[p], 0, 1'b1);
+    drain(6000);
+
+    // every L1 holds the old table's pages before the fence
+    hits_before = env.hits;
+    foreach (probes[p]) touch_all(old_space, probes[p] + 64'h200, 0, 1'b1);
+    drain(6000);
+    if (env.hits - hits_before != longint'(2 * N_CORES * probes.size()))
+      env.error($sformatf("ring_asid_reuse: %0d of %0d lookups hit the old table before the fence",
+                          env.hits - hits_before, 2 * N_CORES * probes.size()));
+
+    void'(env.os_fence(round % N_CORES, make_fence(round == 1 ? FENCE_VS_ALL : FENCE_VS_ASID, old_space)));
+    wait_fences();
+
+    // same VAs: unmapped, remapped at the same size, or a read-only 4 KiB page
+    new_space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0c31 + round));
+    foreach (pages[p]) begin
+      case (p % 3)
+        1: void'(builder.map(new_space, pages[p].va, builder.random_ppn(pages[p].level), pages[p].level, flags));
+        2: void'(builder.map(new_space, probes[2 * p], builder.random_ppn(LEVEL_4K), LEVEL_4K, FLAGS_RO));
+        default: ;
+      endcase
+    end
+    foreach (probes[p]) touch_all(new_space, probes[p], 0, 1'b1);
+    drain(6000);
   end
 endtask
 
@@ -943,14 +1001,15 @@ task automatic test_ring_l2_hit_during_fences();
   over  = 0;
   foreach (env.latency_general[i]) if (env.latency_general[i] > 40 * (env.latency_general_ahead[i] + 1)) over++;
   histogram("l2 hit latency during uncovered fences, miss holding its credit", env.latency_holding);
-  $display("MEASURE make test: l2 hit worst case during address and ASID fences %0d cycles (%0d samples, %0d fences, limit 40)",
-           worst, env.latency_holding.size(), env.fence_acks);
+  $display("MEASURE make test: l2 hit worst case during address and ASID fences %0d cycles (%0d samples, %0d fences, limit %0d)",
+           worst, env.latency_holding.size(), env.fence_acks, l2_hit_bound());
   $display("MEASURE make test: l2 hit during fences, general case %0d of %0d samples above 40 x (earlier misses + 1)",
            over, env.latency_general.size());
   if (env.latency_holding.size() + env.latency_general.size() < 200)
     env.error("ring_l2_hit_during_fences: too few L2 hit samples");
   if (env.axi.reads != reads_before) env.error("ring_l2_hit_during_fences: the L2 hits read memory");
-  if (worst > 40) env.error($sformatf("ring_l2_hit_during_fences: L2 hit took %0d cycles, limit 40", worst));
+  if (worst > l2_hit_bound())
+    env.error($sformatf("ring_l2_hit_during_fences: L2 hit took %0d cycles, limit %0d", worst, l2_hit_bound()));
   if (over != 0) env.error("ring_l2_hit_during_fences: an L2 hit exceeded the general bound");
 endtask
 
@@ -1143,7 +1202,8 @@ task automatic test_ring_global_asid_fence();
   $display("MEASURE make test: ring_global_asid_fence, L2 hits of global pages after the ASID fence, worst %0d cycles over %0d",
            max_of(env.latency_holding), env.latency_holding.size());
   if (env.axi.reads != reads_before) env.error("ring_global_asid_fence: a global page was walked after the ASID fence");
-  if (max_of(env.latency_holding) > 40) env.error("ring_global_asid_fence: a global L2 hit took over 40 cycles");
+  if (max_of(env.latency_holding) > l2_hit_bound())
+    env.error($sformatf("ring_global_asid_fence: a global L2 hit took over %0d cycles", l2_hit_bound()));
 
   // the remapped pages are walked again everywhere
   foreach (local_pages[p]) touch_all(space, local_pages[p].va, 0, 1'b0);

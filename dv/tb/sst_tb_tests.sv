@@ -37,6 +37,9 @@ module sst_tb_tests
   sst_pt_space   guest_spaces[$];
   sst_pt_space   traffic_spaces[$];
 
+  // hang guard limit, raised by the tests that need more cycles
+  longint        cycle_limit;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -73,15 +76,20 @@ module sst_tb_tests
     return flags;
   endfunction
 
+  // L2 hit under any traffic: idle path, slice arbiter wait and L1 drain
+  function automatic int l2_hit_bound();
+    return 6 + (2 * int'(N_CORES) - 1) + 3;
+  endfunction
+
   function automatic sst_word_t offset_in(sst_pt_mapping mapping);
     return sst_word_t'($urandom) % sst_page_bytes(mapping.level);
   endfunction
 
   // Many address spaces, every page size, global, copy-on-write and D-clear pages
-  function automatic void build_host_spaces(int unsigned count, int unsigned pages);
+  function automatic void build_host_spaces(int unsigned count, int unsigned pages, int unsigned asid_base = 'h100);
     for (int s = 0; s < count; s++) begin
       sst_pt_space space;
-      space = builder.new_host_space((s % 2) ? MODE_SV48 : MODE_SV39, ASID_W'(16'h0100 + s));
+      space = builder.new_host_space((s % 2) ? MODE_SV48 : MODE_SV39, ASID_W'(asid_base + s));
       for (int p = 0; p < pages; p++) void'(builder.map_random(space, LEVEL_4K, random_flags(1'b1)));
       for (int p = 0; p < 3; p++) void'(builder.map_random(space, LEVEL_2M, random_flags(1'b1)));
       void'(builder.map_random(space, LEVEL_1G, random_flags(1'b0)));
@@ -640,8 +648,9 @@ module sst_tb_tests
     end
     drain(6000);
 
-    // hits on every port every cycle, while core 0 data keeps missing
-    build_host_spaces(1, 24);
+    // hits on every port every cycle, while core 0 data keeps missing in
+    // another ASID, because the L1s compare no roots
+    build_host_spaces(1, 24, 'h180);
     accepted_before   = env.accepted;
     accepted_at_start = env.accepted_by_port;
     hits_before       = env.hits;
@@ -688,8 +697,10 @@ module sst_tb_tests
     int            idle[$];
     int            pages;
     int            over;
+    int            bound;
     longint        reads_before;
 
+    bound = l2_hit_bound();
     build_host_spaces(1, 4);
     space = host_spaces[0];
     env.axi.latency_min = 1;
@@ -740,11 +751,12 @@ module sst_tb_tests
     drain(60000);
     histogram("l2 hit latency under full contention, miss holding its credit", env.latency_holding);
     histogram("l2 hit latency under full contention, general", env.latency_general);
-    $display("MEASURE make test: l2 hit worst case under full contention, credit held %0d cycles (%0d samples, limit 40)",
-             max_of(env.latency_holding), env.latency_holding.size());
+    $display("MEASURE make test: l2 hit worst case under full contention, credit held %0d cycles (%0d samples, limit %0d)",
+             max_of(env.latency_holding), env.latency_holding.size(), bound);
     $display("MEASURE make test: l2 hit worst case under full contention, general %0d cycles (%0d samples, %0d excluded for memory reads)",
              max_of(env.latency_general), env.latency_general.size(), env.latency_contaminated);
-    if (max_of(env.latency_holding) > 40) env.error("measure_l2_hit: a miss holding its credit exceeded 40 cycles");
+    if (max_of(env.latency_holding) > bound)
+      env.error($sformatf("measure_l2_hit: a miss holding its credit exceeded %0d cycles", bound));
 
     // The earlier-miss count is seen from the core and can only exceed the
     // count at the slice, so a sample above this bound breaks the general one.
@@ -867,6 +879,8 @@ module sst_tb_tests
       "regs_domains":             test_regs_domains();
       "guest_implicit_fault_ptp": test_guest_implicit_fault_ptp();
       "measure_walk_reads":       test_measure_walk_reads();
+      "regs_log_saturation":      test_regs_log_saturation();
+      "regs_hw_ad_switch":        test_regs_hw_ad_switch();
       "os_host":                            test_os_host();
       "os_nested":                          test_os_nested();
       "ring_checker_self_test":             test_ring_checker_self_test();
@@ -881,6 +895,7 @@ module sst_tb_tests
       "l1_drain_in_arrival_cycle":          test_l1_drain_in_arrival_cycle();
       "ring_resend_same_page":              test_ring_resend_same_page();
       "ring_bound_all_cores":               test_ring_bound_all_cores();
+      "ring_asid_reuse":                    test_ring_asid_reuse();
       "ring_gpa_fence":                     test_ring_gpa_fence();
       "ring_l2_hit_during_fences":          test_ring_l2_hit_during_fences();
       "ring_freed_table_page":              test_ring_freed_table_page();
@@ -896,11 +911,10 @@ module sst_tb_tests
 
   // Hang guard
   initial begin
-    longint limit;
-    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
+    if (!$value$plusargs("MAX_CYCLES=%d", cycle_limit)) cycle_limit = 400000;
     tick(10);
-    while (env.cycle <= limit) tick(1000);
-    env.error($sformatf("test ran past %0d cycles", limit));
+    while (env.cycle <= cycle_limit) tick(1000);
+    env.error($sformatf("test ran past %0d cycles", cycle_limit));
     env.dump_outstanding();
     $fatal(1, "RESULT: FAIL %s timed out", test_name);
   end
