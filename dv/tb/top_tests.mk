@@ -25,7 +25,7 @@ TOP_CHECKS += $(TOP_RUNS)
 
 # largest builds and longest runs first, for CI
 TOP_SIMS       := $(foreach build,default slices3 odd small,$(BUILD)/top-$(build)/sim)
-TOP_LONG       := ring_bound_all_cores measure_walk_reads ring_fence_at_last_pte ring_walk_cache_insert_race \
+TOP_LONG       := regs_log_saturation ring_bound_all_cores measure_walk_reads ring_fence_at_last_pte ring_walk_cache_insert_race \
                   ring_l2_hit_during_fences regs_cache_enables ring_walk_result_after_retire os_nested \
                   regs_fault_log os_host
 TOP_RUNS_FIRST := $(foreach test,$(TOP_LONG),$(filter top-%-$(test),$(TOP_RUNS)))
