@@ -202,12 +202,14 @@ also carries a budget. A signal that leaves a flop, or a flop and one gate,
 gives its driving unit 30 % of the period and its receiving unit 70 %. Two
 paths cross a unit within one cycle by design, and their budgets are split
 along the path as the table below gives. No other path may pass from an input
-of a unit to one of its outputs in the same cycle. The walker pool therefore
-offers its walk ready to one slice at a time from a flop, the memory port's
-request ready needs room on every AXI channel, and the memory port registers R
-and B before the walker pool, which adds one cycle to every walk access.
-Minimum delays are 1.5 % on unit inputs (the fastest clock-to-q of the
-library) and 0 % on unit outputs, because both ends are flops of the block.
+of a unit to one of its outputs in the same cycle, and the top holds no logic
+between two units. The walker pool therefore offers its walk ready to one
+slice at a time from a flop and decodes its result valid per slice ahead of
+the flop. The memory port's request ready needs room on every AXI channel,
+and the memory port registers R and B before the walker pool, which adds one
+cycle to every walk access. Minimum delays are 1.5 % on unit inputs (the
+fastest clock-to-q of the library) and 0 % on unit outputs, because both ends
+are flops of the block.
 
 ==========================================  ========  ========  ========
 Path                                        Driver    Crossbar  Receiver

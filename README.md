@@ -54,8 +54,9 @@ is `doc/design_review.rst`, and the register header for software is
   landed response that an invalidation covered since its send, re-sending
   after the retire.
 - Request crossbar (`rtl/xbar`): slice hash on the 2 MiB page and VMID, one
-  request port per L1 and slice, round-robin grant, lookup and multicast
-  completion lanes.
+  request port per L1 and slice, a round-robin grant over every L1 in the
+  cycle the miss is presented (groups of eight pick their winners while the
+  groups are compared), lookup and multicast completion lanes.
 - L2 slice (`rtl/l2`): 4 KiB array of 128 sets by 8 ways and superpage banks
   behind 1R1W RAM wrappers, a 32-entry context table, a three-cycle lookup,
   16 MSHRs merging misses of any L1. Its invalidation engine keeps duplicate
@@ -72,10 +73,13 @@ is `doc/design_review.rst`, and the register header for software is
   a message may cover (a marked walk makes no further memory access and
   returns dropped), clears the walk caches per the node action table and
   drops a cache insert that a covering invalidation overlapped. Faults and
-  A/D retry-limit events are sent to the fault log.
+  A/D retry-limit events are sent to the fault log. The walk-request ready
+  is offered to one slice at a time from a flop, in round-robin order among
+  the slices that wait, and the result valid is decoded per slice.
 - AXI4 port (`rtl/axi`): two IDs per walker, single-beat reads and exclusive
   writes, out-of-order read returns, SLVERR/DECERR and missing EXOKAY
-  reported as errors.
+  reported as errors. Read data and write responses are registered before
+  the walker pool.
 - Shootdown ring (`rtl/ring`): two nodes per register stage, never stalls,
   four slots granted in order of request arrival, per-issuer done collection,
   acknowledgment and retire broadcast, destination sets from the shootdown
@@ -148,7 +152,7 @@ unless stated.
 | Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 15 | `top-default-ring_axi_stall_fence` |
 | Address shootdown, ring alone with slices and pool done 3 cycles after the visit | at most 64 cycles | worst 56 | `unit-ring` |
 | Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.03 warm, 17.42 with the walk caches disabled (small build: 2.01 and 17.42) | `top-default-measure_walk_reads`, `top-small-measure_walk_reads` |
-| Unit setup slack before placement, ASAP7 slow corner, 2.5 ns, port delays of the specification | at least 250 ps on every path group | regs +887 ps (7,058 cells), ring +939 ps (18,018 cells); axi -147 ps, xbar -999 ps, l1 +108 ps, walker pool -461 ps (failing, see known issues); slice not finished | `synth-regs`, `synth-ring`, `synth-axi`, `synth-xbar`, `synth-l1`, `synth-pool`, `synth-slice` |
+| Unit setup slack before placement, ASAP7 slow corner, 2.5 ns, port delays of the specification | at least 250 ps on every path group | regs +887 ps (7,058 cells), ring +939 ps (18,018 cells), l1 +270 ps (68,693 cells); axi +551 ps (1,911 cells), walker pool +607 ps (188,082 cells), xbar +342 ps (144,976 cells); slice not finished | `synth-regs`, `synth-ring`, `synth-axi`, `synth-xbar`, `synth-l1`, `synth-pool`, `synth-slice` |
 | Murphi message model | no error, no deadlock | 5,495,242 states, no error (models unchanged, not re-run since) | `make model` |
 | Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error (models unchanged, not re-run since) | `make model` |
 
@@ -161,23 +165,9 @@ Requirement conflicts and misses:
   second to fourth miss of one L1 at one slice can wait longer, and the
   specification states a general bound of 40 cycles per earlier waiting
   request of that L1.
-- Timing (`make synth`, one attempt, before placement, setup only). These
-  paths fail the 250 ps margin and are not fixed yet:
-  - crossbar, -999 ps: the 32-way arbiter and request mux run from
-    `l1_xbar_req_valid` to `xbar_slice_req` with no flop, and the unit
-    budgets give such a path no time. Whether the whole path from the L1
-    miss-queue flops to the slice request register fits 2.5 ns is not known
-    yet. A register per slice lane would cost one cycle of the 6-cycle L2
-    hit unless a cycle is found elsewhere on the path.
-  - walker pool, -461 ps and -80 ps: `pool_slice_walk_ready` is the
-    arbiter grant, and the granted walk feeds allocation and the epoch watch
-    sets in the same cycle.
-  - AXI port, -147 ps: `axi_pool_req_ready` depends on the request's write
-    bit.
-  - L1 TLB, +108 ps from `cfg` to the hit response and +125 ps from the
-    ring message to the entry valid bits.
-  The L2 slice synthesis did not finish within the session, the full top
-  has not been synthesized (too large for this machine in one run), hold is
+- Timing (`make synth`, one attempt, before placement, setup only). The L2
+  slice synthesis did not finish within the session, the full top has not
+  been synthesized (too large for this machine in one run), hold is
   not checked, and no layout has been made.
 
 Features and checks not yet done:
@@ -191,13 +181,12 @@ Features and checks not yet done:
 
 Failing tests:
 
-- `top-odd-ring_bound_all_cores` fails on the 10-core, 2-slice build: two
-  hit-channel responses during the simultaneous fences disagree with the
-  reference model (a fetch answered with a page fault where the model
-  translates it, and a store answered by a 512 GiB entry where the model
-  faults). It passes on the default build. The cause is not found yet, and
-  a stale or wrong L1 entry on that build cannot be ruled out. It is listed
-  in `dv/tests/known_failures.txt`.
+- None known. `top-odd-ring_bound_all_cores` failed because the test gave
+  its two ASIDs new page tables every round without a fence, and the L1s,
+  which compare no roots, rightly answered from the old tables. The test now
+  fences every host translation first, and the scoreboard reports a core
+  that sends a context with a new root before a fence has cleared the old
+  one.
 
 Weaknesses found while testing:
 
@@ -212,10 +201,10 @@ Weaknesses found while testing:
   storage rule, and it causes extra walks under heavy fencing.
 - A guest page-table page that is writable with D clear never enters the
   guest page-table page cache.
-- Not tested at the top level: the fault-log overflow counter saturating at
-  65,535 (unit test only) and a change of the hardware A/D enable under
-  traffic. The random tests keep every core in one shootdown domain, and only
-  `regs_domains` splits them.
+- The fault-log overflow counter is driven to saturation at the top level
+  only on the small build (`top-small-regs_log_saturation`, about 65,600
+  faulting walks and 410,000 cycles). The random tests keep every core in
+  one shootdown domain, and only `regs_domains` splits them.
 - Top-level tests seed the design's random initial state with the test's own
   seed, and a testbench bookkeeping bug that hung every test on some seeds
   was fixed. Other seeds have been run only by hand, on the small build.
