@@ -515,12 +515,19 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // The valid is decoded per slice ahead of its flop, because the slices have
   // no time left to decode it themselves.
+  logic [N_SLICES-1:0] rsp_slice;
   logic [N_SLICES-1:0] rsp_valid_q;
   sst_walk_rsp_t       rsp_q;
 
+  always_comb begin
+    for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+      rsp_slice[slice] = rsp_valid && (rsp.slice == SLICE_ID_W'(slice));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rsp_valid_q <= '0;
-    else rsp_valid_q <= rsp_valid ? (N_SLICES'(1'b1) << rsp.slice) : '0;
+    else rsp_valid_q <= rsp_slice;
   end
 
   always_ff @(posedge clk) begin

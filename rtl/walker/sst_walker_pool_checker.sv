@@ -60,6 +60,14 @@ module sst_walker_pool_checker
   assign walk_accept = slice_pool_walk_valid & pool_slice_walk_ready;
   assign rsp_any     = |pool_slice_rsp_valid;
 
+  logic [N_SLICES-1:0] rsp_slice;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
+      rsp_slice[slice] = (pool_slice_rsp.slice == SLICE_ID_W'(slice));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_pending_q <= '0;
@@ -165,7 +173,7 @@ module sst_walker_pool_checker
 
   a_result_valid_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_any |-> (pool_slice_rsp_valid == (N_SLICES'(1'b1) << pool_slice_rsp.slice)));
+    rsp_any |-> (pool_slice_rsp_valid == rsp_slice));
 
   a_dropped_bare :
   assert property (@(posedge clk) disable iff (!rst_n)
