@@ -96,6 +96,15 @@ synth-table:
 # the older name of the L1 run
 timing-l1: synth-l1
 
+# a fresh output folder with the libraries of both corners and the macros
+define syn_unpack_libs
+@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
+@for lib in $(WC_LIB_NAMES) $(BC_LIB_NAMES) $(MACRO_NAMES); do \
+  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
+  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
+done
+endef
+
 $(SYN_CHECKS) synth-top: SYN_OUT = $(abspath $(BUILD))/$@
 $(SYN_CHECKS) synth-top: SYN_LIB_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))
 $(SYN_CHECKS) synth-top: SYN_MACRO_FILES = $(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))
@@ -103,13 +112,9 @@ $(SYN_CHECKS) synth-top: SYN_FAST_FILES = $(if $(BC_LIB_NAMES),$(addprefix $(SYN
 $(SYN_CHECKS): synth-%:
 	@test -n "$(SYN_TOP_$*)" || { echo "unknown unit $*"; exit 1; }
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
-	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
-	@for lib in $(WC_LIB_NAMES) $(BC_LIB_NAMES) $(MACRO_NAMES); do \
-	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
-	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
-	done
+	$(syn_unpack_libs)
 	ulimit -v $(SYN_MEMORY_KB); \
-	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_PERIOD=2500 \
+	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_$*),$(SYN_ABC_DELAY_DEFAULT)) \
 	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" \
 	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
@@ -137,11 +142,7 @@ SYN_BOX_UNITS  := regs ring axi xbar l1 pool slice
 
 synth-top:
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
-	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)/lib
-	@for lib in $(WC_LIB_NAMES) $(BC_LIB_NAMES) $(MACRO_NAMES); do \
-	  if [ -f $(ASAP7_LIBS)/$$lib.lib.gz ]; then gzip -dc $(ASAP7_LIBS)/$$lib.lib.gz; \
-	  else cat $(ASAP7_LIBS)/$$lib.lib; fi > $(SYN_OUT)/lib/$$lib.lib || exit 1; \
-	done
+	$(syn_unpack_libs)
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_top),$(SYN_ABC_DELAY_DEFAULT)) \

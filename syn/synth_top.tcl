@@ -12,15 +12,7 @@ set delay    $::env(SYN_ABC_DELAY)
 set sources  $::env(SYN_SOURCES)
 set boxes    $::env(SYN_BOXES)
 
-set lib_args {}
-foreach lib $libs {
-  lappend lib_args -liberty $lib
-}
-
-set dont_use_args {}
-foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
-  lappend dont_use_args -dont_use $cell
-}
+source [file join [file dirname [info script]] map.tcl]
 
 proc read_text {file} {
   set channel [open $file r]
@@ -110,36 +102,14 @@ if {[llength $flattened] > 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Generic synthesis and cell mapping
+# Mapping
 # -----------------------------------------------------------------------------
-synth -flatten -top sst_top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-chformal -remove
-delete t:\$print
-renames -wire
-opt -purge
-
-dfflibmap -liberty $seq_lib {*}$dont_use_args
-opt
-setundef -zero
-
-set constr [open $out/abc.constr w]
-puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
-puts $constr "set_load 3.898"
-close $constr
-
-abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $delay
-
-splitnets
-opt_clean -purge
-hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+map_cells sst_top $out $libs $seq_lib $delay
 
 # -----------------------------------------------------------------------------
 # Reports, netlist and unit models
 # -----------------------------------------------------------------------------
-set stat_args $lib_args
-foreach lib $macros {
-  lappend stat_args -liberty $lib
-}
+set stat_args [liberty_args [concat $libs $macros]]
 tee -o $out/synth_stat.txt stat {*}$stat_args
 check -assert -mapped
 write_verilog -noattr -noexpr -nohex -nodec $out/sst_top.v

@@ -1,0 +1,65 @@
+# =============================================================================
+# map.tcl : generic synthesis and ASAP7 cell mapping
+# =============================================================================
+
+# cells that the flow never uses
+proc dont_use_args {} {
+  set arguments {}
+  foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+    lappend arguments -dont_use $cell
+  }
+  return $arguments
+}
+
+proc liberty_args {libs} {
+  set arguments {}
+  foreach lib $libs {
+    lappend arguments -liberty $lib
+  }
+  return $arguments
+}
+
+# Maps the elaborated design under top to standard cells. The modules named in
+# keep_modules (name prefixes) are mapped one at a time and flattened
+# afterwards, so OpenSTA still times the design whole. ABC did not finish
+# within thirty minutes on the flattened L2 slice. ABC counts a module output
+# as one load, so everything else, RAM wrappers included, is flattened into
+# its kept parent, and a net crossing a kept boundary reaches only a few
+# modules.
+proc map_cells {top out libs seq_lib delay {keep_modules {}}} {
+  foreach module $keep_modules {
+    setattr -mod -set keep_hierarchy 1 "${module}*"
+  }
+
+  # generic synthesis
+  synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+  chformal -remove
+  delete t:\$print
+  renames -wire
+  opt -purge
+
+  # flops
+  dfflibmap -liberty $seq_lib {*}[dont_use_args]
+  opt
+  setundef -zero
+
+  # Yosys's own delay script is used, because the flow's speed script did not
+  # finish within twenty minutes on the 48-entry array. ABC sees neither port
+  # delays nor flops, so a unit whose ports carry a short share is mapped to a
+  # delay target below the period.
+  set constr [open $out/abc.constr w]
+  puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+  puts $constr "set_load 3.898"
+  close $constr
+  abc {*}[liberty_args $libs] {*}[dont_use_args] -constr $out/abc.constr -D $delay
+
+  if {[llength $keep_modules] > 0} {
+    setattr -mod -unset keep_hierarchy
+    flatten
+    opt_clean -purge
+  }
+
+  splitnets
+  opt_clean -purge
+  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+}
