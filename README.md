@@ -116,9 +116,15 @@ The test command is:
 make ci
 ```
 
-`.ci/run` installs what is missing, runs `make ci` with one job per core and
-prints the tally. CI runs lint, elaboration, every unit and top-level test,
-and the 30 mutant rows one by one. Other targets:
+`.ci/run` installs what is missing (ccache among it), runs `make ci` with one
+job per core and prints the tally. CI runs Verilator and slang lint and Yosys
+elaboration of four builds, the 11 unit tests, 99 top-level runs on four
+builds and the 30 mutant rows, 152 checks. On this 8-core machine `.ci/run`
+on a clean clone took 991 s (151 passed, the one known failure listed) while
+a synthesis run shared the machine.
+The top-level testbenches are compiled at `-O1`, except their large
+coroutine files at `-O0`, and the four top-level builds start first with four
+compile jobs each. Other targets:
 
 | Target         | What it runs                                                        |
 |----------------|---------------------------------------------------------------------|
@@ -127,7 +133,7 @@ and the 30 mutant rows one by one. Other targets:
 | `test`         | unit tests and top-level tests (`top-<build>-<test>`)               |
 | `mutants`      | every row of `dv/mutants/table.tsv` (deliberate test bugs)          |
 | `model`        | both Murphi models with rumur (outside CI)                          |
-| `synth`        | Yosys synthesis of each unit to ASAP7 and OpenSTA setup timing at the slow corner (outside CI) |
+| `synth`        | every unit and the top synthesized to ASAP7, setup and hold timed with OpenSTA (outside CI, about 75 minutes here) |
 
 The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2),
 slices3 (16, 3, 8) and odd (10, 2, 5). The tools are Verilator 5.052,
@@ -136,25 +142,59 @@ slang, Yosys with `read_slang`, OpenSTA and rumur.
 ## Measured results
 
 The figures below were printed by the named targets on the default build
-unless stated.
+unless stated. The L2-hit bound of the odd build is 6 + (2 x 10 - 1) + 3 =
+28 cycles.
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 62,900 hits; every hitting port accepted a lookup in at least 1,999 of 2,000 cycles | `top-default-measure_l1_hit` |
-| L1 hits during shootdowns | one per cycle | at least 1,998 hits on every port in 2,000 cycles while 654 fences were acknowledged | `top-default-ring_hit_every_cycle_fences` |
+| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 63,034 hits; every hitting port accepted a lookup in at least 1,999 of 2,000 cycles (slices3 and odd alike) | `top-default-measure_l1_hit` |
+| L1 hits during shootdowns | one per cycle | at least 1,998 hits on every port in 2,000 cycles while 637 fences were acknowledged | `top-default-ring_hit_every_cycle_fences` |
 | L2 hit, idle crossbar | exactly 6 cycles | 6 cycles in 24 of 24 samples (default and 3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 34 (default, 4,467 samples), 32 (3 slices, 3,903 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 125 (default and 3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 26 (7,011 samples, 231 fences) | `top-default-ring_l2_hit_during_fences` |
-| Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 54 (10 cores, 2 slices: 26) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
-| By-ASID shootdown, same case | at most 300 cycles from the request | worst 173 (10 cores, 2 slices: 152) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 33 (default, 4,510 samples; 3 slices, 3,921 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 125 (default), 126 (3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 21 (7,030 samples, 223 fences) | `top-default-ring_l2_hit_during_fences` |
+| Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 54 (10 cores, 2 slices: 25) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| By-ASID shootdown, same case | at most 300 cycles from the request | worst 180 (10 cores, 2 slices: 152) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
 | Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 15 | `top-default-ring_axi_stall_fence` |
 | Address shootdown, ring alone with slices and pool done 3 cycles after the visit | at most 64 cycles | worst 56 | `unit-ring` |
-| Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.03 warm, 17.42 with the walk caches disabled (small build: 2.01 and 17.42) | `top-default-measure_walk_reads`, `top-small-measure_walk_reads` |
-| Unit setup slack before placement, ASAP7 slow corner, 2.5 ns, port delays of the specification | at least 250 ps on every path group | regs +887 ps (7,058 cells), ring +939 ps (18,018 cells), l1 +270 ps (68,693 cells); axi +551 ps (1,911 cells), walker pool +607 ps (188,082 cells), xbar +342 ps (144,976 cells); slice not finished | `synth-regs`, `synth-ring`, `synth-axi`, `synth-xbar`, `synth-l1`, `synth-pool`, `synth-slice` |
+| Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.04 warm, 17.42 with the walk caches disabled | `top-default-measure_walk_reads` |
 | Murphi message model | no error, no deadlock | 5,495,242 states, no error (models unchanged, not re-run since) | `make model` |
 | Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error (models unchanged, not re-run since) | `make model` |
+
+The figures of `top-slices3` and `top-odd` other than those named were run
+by hand with the same simulator arguments as their make targets.
+
+### Synthesis and timing
+
+Each unit is synthesized at its default size by `make synth-<unit>` (Yosys
+with ABC to ASAP7 RVT cells, arrays over 4,096 bits in fakeregfile macros)
+and timed by OpenSTA before placement with an ideal clock: setup at the slow
+corner with a 250 ps margin, hold at the slow and fast corners. Unit ports
+carry the unit port budgets of the specification. `make synth-top` maps the
+top with every unit as a black box modelled by its port budgets, and checks
+that every straight connection between units has budgets that add up to the
+period. Slack is in ps and area in um2.
+
+| Unit | Cells | Area | Macros | in2reg | reg2reg | reg2out | in2out | Worst hold | Target |
+|------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
+| regs | 7058 | 1098.5 | 0 | 887.3 | 1774.7 | 602.7 | - | -1.3 fast | `synth-regs` |
+| ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
+| axi | 1911 | 291.7 | 0 | 1040.1 | 1984.3 | 550.7 | - | 3.6 fast | `synth-axi` |
+| xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
+| l1 | 68693 | 9572.1 | 0 | 270.6 | 512.9 | 322.0 | 629.2 | 36.5 fast | `synth-l1` |
+| pool | 187875 | 28012.6 | 0 | 658.9 | 646.5 | 604.6 | - | 35.4 fast | `synth-pool` |
+| slice | 754264 | 109681.0 | 40 | 275.3 | 509.0 | 602.9 | - | 29.4 slow | `synth-slice` |
+| top | 5 | 0.9 | 0 | - | 2370.8 | - | - | 0.9 fast | `synth-top` |
+
+The whole block, all units together, is not synthesized in one run (too
+large for this machine). Setup is met with the margin on every unit and in
+the top. Hold fails on one register-block port (see known issues). The
+figures are from one `make synth` run of the RTL before two later edits
+that change no logic: the walker pool's result decode, rewritten from a
+shift to a compare loop, and the synthesis scripts, whose mapping steps
+were moved into one shared procedure (`synth-regs`, `synth-axi` and
+`synth-top` gave the same figures after it).
 
 ## Known issues
 
@@ -165,10 +205,26 @@ Requirement conflicts and misses:
   second to fourth miss of one L1 at one slice can wait longer, and the
   specification states a general bound of 40 cycles per earlier waiting
   request of that L1.
-- Timing (`make synth`, one attempt, before placement, setup only). The L2
-  slice synthesis did not finish within the session, the full top has not
-  been synthesized (too large for this machine in one run), hold is
-  not checked, and no layout has been made.
+- Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
+  APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and
+  `m_axi_arvalid` meets its margin by 3.6 ps (`synth-axi`). Both leave a
+  flop through one inverter, so the fix is hold buffering in layout, which
+  does not exist yet.
+- CI time: `.ci/run` took 991 s on this machine with a synthesis run
+  alongside, against the ten-minute aim (1,473 s before this change). The
+  default top-level build alone takes about 505 s (245 s of Verilator on
+  one thread, the rest C++ at four jobs), so the aim is out of reach without
+  a faster testbench build. Marking the testbench tasks not to be inlined
+  may help and was not tried.
+- Timing figures are before placement with ideal clocks, and no layout has
+  been made. The reset release from the synchronizer to every unit is not
+  timed. The thinnest setup paths are in the L1 (270.6 ps, crossbar ready
+  to the walk-epoch wait sets) and in the slice (275.3 ps, ring message to
+  the invalidation engine's compare registers).
+- The L2 slice is large: about 754,000 cells, of which some 95,000 are flops
+  of RAMs under the 4,096-bit macro limit (duplicate tags and the 1 GiB and
+  512 GiB payload banks). A write mask on the RAM wrapper would let one
+  row-wide macro hold them. `synth-slice` runs about 21 to 23 minutes.
 
 Features and checks not yet done:
 
@@ -179,14 +235,7 @@ Features and checks not yet done:
   was stopped unfinished with every partition it reached proved equivalent.
   It is listed in `dv/tests/known_failures.txt`.
 
-Failing tests:
-
-- None known. `top-odd-ring_bound_all_cores` failed because the test gave
-  its two ASIDs new page tables every round without a fence, and the L1s,
-  which compare no roots, rightly answered from the old tables. The test now
-  fences every host translation first, and the scoreboard reports a core
-  that sends a context with a new root before a fence has cleared the old
-  one.
+Failing tests: none known.
 
 Weaknesses found while testing:
 
@@ -199,20 +248,25 @@ Weaknesses found while testing:
 - When an issuer fences again, every request that still watches its old,
   retired descriptor is dropped, covered or not. This is the specified
   storage rule, and it causes extra walks under heavy fencing.
+- A slice fill whose walk result is found covered late in the cycle still
+  writes its way and leaves it invalid, which costs one entry.
+- The memory port accepts a request only with room on every AXI channel, so
+  a stalled write channel also holds back reads once its two-entry buffer is
+  full. Registering R and B added one cycle to every walk access.
+- The walker unit test sees walks accepted in consecutive cycles only
+  rarely, so the full-rate path of the pool's ready offer is weakly tested.
 - A guest page-table page that is writable with D clear never enters the
   guest page-table page cache.
+- The scoreboard accepts a fault explained by a PTE value that a hardware
+  A/D write replaced, and such values never expire at a fence, so its check
+  of stale answers is looser for A/D state alone. It never accepts a stale
+  translation this way.
 - The fault-log overflow counter is driven to saturation at the top level
   only on the small build (`top-small-regs_log_saturation`, about 65,600
-  faulting walks and 410,000 cycles). The random tests keep every core in
-  one shootdown domain, and only `regs_domains` splits them.
+  faulting walks). The random tests keep every core in one shootdown
+  domain, and only `regs_domains` splits them.
 - Top-level tests seed the design's random initial state with the test's own
-  seed, and a testbench bookkeeping bug that hung every test on some seeds
-  was fixed. Other seeds have been run only by hand, on the small build.
-
-CI:
-
-- `.ci/run` on this machine took 30 minutes for 145 checks (lint and
-  elaboration of four builds, 11 unit tests, 92 top-level runs on four
-  builds, 30 mutant rows), while a synthesis run shared the machine. That is
-  above the ten-minute aim. The top-level builds compile at `-O0`, and every
-  check runs side by side with one job per core.
+  seed. Other seeds have been run only by hand, on the small build.
+- The crossbar's grouped arbiter was checked equal to the flat round robin
+  by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
+  repository; `unit-xbar` checks its grants against a round-robin model.
