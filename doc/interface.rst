@@ -205,11 +205,12 @@ along the path as the table below gives. No other path may pass from an input
 of a unit to one of its outputs in the same cycle, and the top holds no logic
 between two units. The walker pool therefore offers its walk ready to one
 slice at a time from a flop and decodes its result valid per slice ahead of
-the flop. The memory port's request ready needs room on every AXI channel,
-and the memory port registers R and B before the walker pool, which adds one
-cycle to every walk access. Minimum delays are 1.5 % on unit inputs (the
-fastest clock-to-q of the library) and 0 % on unit outputs, because both ends
-are flops of the block.
+the flop. The memory port's request ready comes from its buffer counts
+alone, and each AXI channel buffers one request per walker, so the ready is
+high whenever a walker presents a request. The memory port registers R and B
+before the walker pool, which adds one cycle to every walk access. Minimum
+delays are 1.5 % on unit inputs (the fastest clock-to-q of the library) and
+0 % on unit outputs, because both ends are flops of the block.
 
 ==========================================  ========  ========  ========
 Path                                        Driver    Crossbar  Receiver
@@ -737,7 +738,14 @@ Every access is a single 8-byte beat at an 8-byte aligned address:
 for ordinary reads and ID 8 + *w* for its exclusive read and write. An
 exclusive read has ``ARLOCK`` set and must be answered EXOKAY. An exclusive
 write has ``AWLOCK`` set and succeeds when answered EXOKAY. ``RREADY`` and
-``BREADY`` are high outside reset. At most 16 reads are outstanding.
+``BREADY`` are high outside reset.
+
+A walker presents its next access only after the response to its previous
+one. The ID plan gives the default build 16 read IDs, and at most ``N_WALKERS``
+reads (8) are outstanding at once. The AR, AW and W channels each buffer
+``N_WALKERS`` requests, so the port accepts every request in the cycle it is
+presented, and a slave that stalls one channel never holds back the others.
+Write data may be sent ahead of its address.
 
 Shootdown fence protocol
 ========================

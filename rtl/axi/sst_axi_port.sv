@@ -5,10 +5,7 @@
 module sst_axi_port
   import sst_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */
-    // walker range, checked by the bound checker only
     parameter int unsigned N_WALKERS = 8
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +82,10 @@ module sst_axi_port
   localparam logic [3:0] AXI_CACHE_BUF_MOD = 4'b0011;
   localparam logic [2:0] AXI_PROT_PRIV = 3'b001;
   localparam logic [3:0] AXI_QOS_NONE = 4'd0;
-  localparam int unsigned BUFFER_DEPTH = 2;
+
+  // A walker presents its next access only after the response to its last
+  // one, so a channel never holds more than one access per walker.
+  localparam int unsigned BUFFER_DEPTH = N_WALKERS;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -133,8 +133,8 @@ module sst_axi_port
 
   assign is_write = (pool_axi_req.op == MEM_WRITE_EXCL);
 
-  // Ready asks for room on every channel, so it comes from the buffer counts
-  // alone and never from the request itself.
+  // Ready comes from the buffer counts alone. A buffer is full only when
+  // every walker waits on it, so a presented request is never refused.
   assign axi_pool_req_ready = active_q && ar_push_ready && aw_push_ready && w_push_ready;
   assign ar_push = pool_axi_req_valid && axi_pool_req_ready && !is_write;
   assign write_push = pool_axi_req_valid && axi_pool_req_ready && is_write;
@@ -148,8 +148,8 @@ module sst_axi_port
   // ---------------------------------------------------------------------------
   // Channel buffers
   // ---------------------------------------------------------------------------
-  // Two entries per channel keep one request per cycle flowing while the
-  // slave holds ready low for a cycle. AW and W drain independently.
+  // One entry per walker on each channel. AW and W drain independently, so
+  // write data may reach the slave ahead of its address.
   sst_fifo #(
       .DEPTH(BUFFER_DEPTH),
       .WIDTH($bits(sst_axi_ar_t))

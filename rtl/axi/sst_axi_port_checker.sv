@@ -254,6 +254,72 @@ module sst_axi_port_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     released_q && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid |-> axi_pool_req_ready);
 
+  // Channel occupancy and walker bound
+  localparam int unsigned WAITING_W = $clog2(N_WALKERS + 2);
+
+  logic [N_WALKERS-1:0] walker_busy_q;
+  logic [N_WALKERS-1:0] walker_done;
+  logic [N_WALKERS-1:0] walker_sent;
+  logic [WAITING_W-1:0] ar_waiting_q;
+  logic [WAITING_W-1:0] aw_waiting_q;
+  logic [WAITING_W-1:0] w_waiting_q;
+  logic                 pool_read;
+  logic                 pool_write;
+  logic                 room_everywhere;
+
+  assign pool_read = pool_accept && pool_axi_req.op != MEM_WRITE_EXCL;
+  assign pool_write = pool_accept && pool_axi_req.op == MEM_WRITE_EXCL;
+  assign room_everywhere = 32'(ar_waiting_q) < N_WALKERS && 32'(aw_waiting_q) < N_WALKERS
+                           && 32'(w_waiting_q) < N_WALKERS;
+
+  always_comb begin
+    walker_done = '0;
+    walker_sent = '0;
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      walker_done[walker] = (axi_pool_rd_valid && 32'(axi_pool_rd.walker) == walker)
+                            || (axi_pool_wr_valid && 32'(axi_pool_wr.walker) == walker);
+      walker_sent[walker] = pool_accept && 32'(pool_axi_req.walker) == walker;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_busy_q <= '0;
+      ar_waiting_q  <= '0;
+      aw_waiting_q  <= '0;
+      w_waiting_q   <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+        if (walker_sent[walker]) walker_busy_q[walker] <= 1'b1;
+        else if (walker_done[walker]) walker_busy_q[walker] <= 1'b0;
+      end
+      ar_waiting_q <= ar_waiting_q + WAITING_W'(pool_read) - WAITING_W'(m_axi_arvalid && m_axi_arready);
+      aw_waiting_q <= aw_waiting_q + WAITING_W'(pool_write) - WAITING_W'(m_axi_awvalid && m_axi_awready);
+      w_waiting_q  <= w_waiting_q + WAITING_W'(pool_write) - WAITING_W'(m_axi_wvalid && m_axi_wready);
+    end
+  end
+
+  // The port sizes its buffers on this rule. A walker sends its next access
+  // only after the response to its last one.
+  a_pool_one_per_walker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (walker_sent & walker_busy_q & ~walker_done) == '0);
+
+  // Ready is low only while some channel holds an access of every walker,
+  // so it is never low while the port is active and a walker can send.
+  a_pool_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    released_q |-> axi_pool_req_ready == room_everywhere);
+
+  a_pool_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    released_q && pool_axi_req_valid |-> axi_pool_req_ready);
+
+  a_waiting_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid == (ar_waiting_q != '0) && m_axi_awvalid == (aw_waiting_q != '0)
+    && m_axi_wvalid == (w_waiting_q != '0));
+
   // ---------------------------------------------------------------------------
   // Channel handshakes
   // ---------------------------------------------------------------------------

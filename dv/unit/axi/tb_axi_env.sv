@@ -6,7 +6,7 @@ module tb_axi_env
   import sst_pkg::*;
 #(
     parameter int unsigned N_WALKERS = 8,
-    parameter int unsigned CYCLES    = 20000
+    parameter int unsigned CYCLES    = 21000
 ) (
     input  logic clk,
     output logic done
@@ -16,6 +16,11 @@ module tb_axi_env
   localparam int unsigned MEM_WORDS = 32;
   localparam int unsigned MAX_RETRIES = 4;
   localparam logic [PA_W-1:0] MEM_BASE = 56'h00_1234_5678_9000;
+  localparam int unsigned PHASE_CYCLES = 1000;
+  localparam int unsigned STALL_START = 100;
+  localparam int unsigned STALL_END = 700;
+  localparam int unsigned WRITE_RELEASE = STALL_START + 50;
+  localparam int unsigned AR_WRITERS = (N_WALKERS >= 4) ? N_WALKERS / 4 : 1;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -153,37 +158,66 @@ module tb_axi_env
     int unsigned         due;
   } access_t;
 
-  access_t                slave_reads         [        $];
-  address_t               slave_aw            [        $];
-  logic        [    63:0] slave_w             [        $];
-  access_t                slave_writes        [        $];
-  logic        [    63:0] memory              [MEM_WORDS];
-  logic                   monitor_valid       [    N_IDS];
-  logic        [PA_W-1:0] monitor_addr        [    N_IDS];
+  access_t                slave_reads  [        $];
+  address_t               slave_aw     [        $];
+  logic        [    63:0] slave_w      [        $];
+  access_t                slave_writes [        $];
+  logic        [    63:0] memory       [MEM_WORDS];
+  logic                   monitor_valid[    N_IDS];
+  logic        [PA_W-1:0] monitor_addr [    N_IDS];
   int unsigned            cycle;
 
+  // phases
+  typedef enum int {
+    PHASE_FULL_RATE,
+    PHASE_SLOW,
+    PHASE_CONGESTED,
+    PHASE_ERRORS,
+    PHASE_W_STALL,
+    PHASE_AW_STALL,
+    PHASE_AR_STALL,
+    PHASE_COUNT
+  } phase_e;
+
+  typedef enum int {
+    ROLE_ANY,
+    ROLE_READER,
+    ROLE_WRITER
+  } role_e;
+
+  phase_e      phase;
+  int unsigned phase_cycle;
+  logic        stalled;
+
   // stimulus knobs, changed by phase
-  int unsigned            ready_odds;
-  int unsigned            max_latency;
-  int unsigned            error_odds;
-  int unsigned            no_monitor_odds;
-  int unsigned            intruder_odds;
-  int unsigned            request_odds;
+  int unsigned ready_odds;
+  int unsigned max_latency;
+  int unsigned error_odds;
+  int unsigned no_monitor_odds;
+  int unsigned intruder_odds;
+  int unsigned request_odds;
 
   // coverage counters
-  int unsigned            count_reads;
-  int unsigned            count_excl_reads;
-  int unsigned            count_writes;
-  int unsigned            count_write_done;
-  int unsigned            count_write_fail;
-  int unsigned            count_write_error;
-  int unsigned            count_read_error;
-  int unsigned            count_excl_okay;
-  int unsigned            count_out_of_order;
-  int unsigned            count_w_before_aw;
-  int unsigned            count_full_rate;
-  int unsigned            issue_number;
-  int unsigned            last_returned_issue;
+  int unsigned count_reads;
+  int unsigned count_excl_reads;
+  int unsigned count_writes;
+  int unsigned count_write_done;
+  int unsigned count_write_fail;
+  int unsigned count_write_error;
+  int unsigned count_read_error;
+  int unsigned count_excl_okay;
+  int unsigned count_out_of_order;
+  int unsigned count_w_before_aw;
+  int unsigned count_full_rate;
+  int unsigned count_stall_reads   [PHASE_COUNT];
+  int unsigned count_stall_writes  [PHASE_COUNT];
+  int unsigned count_stall_passed  [PHASE_COUNT];
+  int unsigned count_channel_full;
+  int unsigned most_ar_waiting;
+  int unsigned most_aw_waiting;
+  int unsigned most_w_waiting;
+  int unsigned issue_number;
+  int unsigned last_returned_issue;
 
   function automatic int unsigned word_of(logic [PA_W-1:0] addr);
     return int'(addr[3+:$clog2(MEM_WORDS)]);
@@ -238,34 +272,66 @@ module tb_axi_env
     seen_bvalid        = 1'b0;
   endtask
 
+  // In the stall phases some walkers only read and the others only run
+  // exclusive pairs, so one channel fills while the others carry traffic.
+  function automatic role_e role_of(int unsigned walker);
+    case (phase)
+      PHASE_W_STALL, PHASE_AW_STALL: return (walker == N_WALKERS - 1) ? ROLE_READER : ROLE_WRITER;
+      PHASE_AR_STALL: return (walker < AR_WRITERS) ? ROLE_WRITER : ROLE_READER;
+      default: return ROLE_ANY;
+    endcase
+  endfunction
+
+  // A walker has one access outstanding at a time. In the AR stall the
+  // writers hold their writes until the readers have filled the AR buffer.
+  function automatic logic may_send(int unsigned walker);
+    logic held;
+    held = phase == PHASE_AR_STALL && phase_cycle < WRITE_RELEASE;
+    if (read_busy[walker] || excl_state[walker] inside {EXCL_READ, EXCL_WRITE}) return 1'b0;
+    if (held && role_of(walker) == ROLE_WRITER && excl_state[walker] == EXCL_WANT_WRITE)
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
   // one new request when the port is free, from a random walker that may send
   task automatic drive_pool();
     int unsigned walker;
     int unsigned choice;
+    int unsigned senders[$];
+    role_e       role;
 
     if (pool_accepted) begin
       pool_axi_req_valid = 1'b0;
       pool_accepted      = 1'b0;
     end
     if (pool_axi_req_valid || $urandom_range(0, 99) >= request_odds) return;
-    walker = $urandom_range(0, N_WALKERS - 1);
+    for (int unsigned candidate = 0; candidate < N_WALKERS; candidate++) begin
+      if (may_send(candidate)) senders.push_back(candidate);
+    end
+    if (senders.size() == 0) return;
+    walker = senders[$urandom_range(0, senders.size()-1)];
     choice = $urandom_range(0, 2);
+    role   = role_of(walker);
+
+    // a reader gives up a failed exclusive pair
+    if (role == ROLE_READER && excl_state[walker] == EXCL_WANT_READ) begin
+      excl_state[walker] = EXCL_IDLE;
+      excl_tries[walker] = 0;
+    end
 
     pool_axi_req.walker = WALKER_ID_W'(walker);
-    pool_axi_req.wdata = {$urandom, $urandom};
+    pool_axi_req.wdata  = {$urandom, $urandom};
     if (excl_state[walker] == EXCL_WANT_WRITE) begin
       pool_axi_req.op    = MEM_WRITE_EXCL;
       pool_axi_req.addr  = excl_addr[walker];
       pool_axi_req.wdata = excl_data[walker];
-    end else if ((choice == 0 || excl_state[walker] == EXCL_WANT_READ)
-                 && excl_state[walker] inside {EXCL_IDLE, EXCL_WANT_READ}) begin
+    end else if (role != ROLE_READER
+                 && (choice == 0 || role == ROLE_WRITER || excl_state[walker] == EXCL_WANT_READ)) begin
       pool_axi_req.op = MEM_READ_EXCL;
       pool_axi_req.addr = (excl_state[walker] == EXCL_WANT_READ) ? excl_addr[walker] : random_addr();
-    end else if (!read_busy[walker]) begin
+    end else begin
       pool_axi_req.op   = MEM_READ;
       pool_axi_req.addr = random_addr();
-    end else begin
-      return;
     end
     pool_axi_req_valid = 1'b1;
   endtask
@@ -385,10 +451,44 @@ module tb_axi_env
   // Checks, made just before the edge that samples the handshakes
   // ---------------------------------------------------------------------------
   task automatic check_cycle(logic full_rate);
+    logic room;
+
     if (pool_axi_req_valid && full_rate) begin
       if (!axi_pool_req_ready)
         $fatal(1, "axi W=%0d: request refused with every channel ready", N_WALKERS);
       count_full_rate++;
+    end
+
+    // Every channel buffers one request per walker, and a request waits
+    // only while some buffer is full.
+    room = expected_ar.size() < N_WALKERS && expected_aw.size() < N_WALKERS
+           && expected_w.size() < N_WALKERS;
+    if (axi_pool_req_ready !== room) begin
+      $fatal(1, "axi W=%0d: request ready %b with %0d AR, %0d AW, %0d W waiting", N_WALKERS,
+             axi_pool_req_ready, expected_ar.size(), expected_aw.size(), expected_w.size());
+    end
+    if (pool_axi_req_valid && !room)
+      $fatal(1, "axi W=%0d: walker model sent with a buffer full", N_WALKERS);
+    if (!room) count_channel_full++;
+    if (expected_ar.size() > most_ar_waiting) most_ar_waiting = expected_ar.size();
+    if (expected_aw.size() > most_aw_waiting) most_aw_waiting = expected_aw.size();
+    if (expected_w.size() > most_w_waiting) most_w_waiting = expected_w.size();
+    if (arvalid !== (expected_ar.size() != 0) || awvalid !== (expected_aw.size() != 0)
+        || wvalid !== (expected_w.size() != 0)) begin
+      $fatal(1, "axi W=%0d: valid ar %b aw %b w %b with %0d AR, %0d AW, %0d W waiting", N_WALKERS,
+             arvalid, awvalid, wvalid, expected_ar.size(), expected_aw.size(), expected_w.size());
+    end
+
+    // requests that a two-entry buffer on the stalled channel would refuse
+    if (stalled && pool_axi_req_valid && axi_pool_req_ready) begin
+      logic is_write;
+      is_write = (pool_axi_req.op == MEM_WRITE_EXCL);
+      case (phase)
+        PHASE_W_STALL: if (!is_write && expected_w.size() >= 2) count_stall_passed[phase]++;
+        PHASE_AW_STALL: if (!is_write && expected_aw.size() >= 2) count_stall_passed[phase]++;
+        PHASE_AR_STALL: if (is_write && expected_ar.size() >= 2) count_stall_passed[phase]++;
+        default: ;
+      endcase
     end
 
     // requests
@@ -472,6 +572,7 @@ module tb_axi_env
           $fatal(1, "axi W=%0d: read data for walker %0d unasked", N_WALKERS, walker);
         read_busy[walker] = 1'b0;
         count_reads++;
+        if (stalled) count_stall_reads[phase]++;
       end
     end
 
@@ -495,6 +596,7 @@ module tb_axi_env
       if (excl_state[walker] != EXCL_WRITE)
         $fatal(1, "axi W=%0d: write response for walker %0d unasked", N_WALKERS, walker);
       count_writes++;
+      if (stalled) count_stall_writes[phase]++;
       case (status)
         MEM_WR_DONE: begin
           count_write_done++;
@@ -538,9 +640,9 @@ module tb_axi_env
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  task automatic set_phase(int unsigned phase);
+  task automatic set_phase();
     case (phase)
-      0: begin
+      PHASE_FULL_RATE: begin
         ready_odds = 100;
         max_latency = 3;
         error_odds = 0;
@@ -548,7 +650,7 @@ module tb_axi_env
         intruder_odds = 0;
         request_odds = 100;
       end
-      1: begin
+      PHASE_SLOW: begin
         ready_odds = 60;
         max_latency = 30;
         error_odds = 5;
@@ -556,7 +658,7 @@ module tb_axi_env
         intruder_odds = 20;
         request_odds = 70;
       end
-      2: begin
+      PHASE_CONGESTED: begin
         ready_odds = 20;
         max_latency = 60;
         error_odds = 3;
@@ -564,13 +666,21 @@ module tb_axi_env
         intruder_odds = 80;
         request_odds = 90;
       end
-      default: begin
+      PHASE_ERRORS: begin
         ready_odds = 90;
         max_latency = 8;
         error_odds = 8;
         no_monitor_odds = 10;
         intruder_odds = 5;
         request_odds = 40;
+      end
+      default: begin
+        ready_odds = 100;
+        max_latency = 8;
+        error_odds = 0;
+        no_monitor_odds = 0;
+        intruder_odds = 0;
+        request_odds = 100;
       end
     endcase
   endtask
@@ -603,41 +713,55 @@ module tb_axi_env
   endtask
 
   initial begin
-    done                = 1'b0;
-    rvalid              = 1'b0;
-    bvalid              = 1'b0;
-    rlast               = 1'b0;
-    rid                 = '0;
-    rdata               = '0;
-    rresp               = '0;
-    bid                 = '0;
-    bresp               = '0;
-    arready             = 1'b0;
-    awready             = 1'b0;
-    wready              = 1'b0;
-    pool_axi_req        = '0;
-    count_reads         = 0;
-    count_excl_reads    = 0;
-    count_writes        = 0;
-    count_write_done    = 0;
-    count_write_fail    = 0;
-    count_write_error   = 0;
-    count_read_error    = 0;
-    count_excl_okay     = 0;
-    count_out_of_order  = 0;
-    count_w_before_aw   = 0;
-    count_full_rate     = 0;
+    done               = 1'b0;
+    rvalid             = 1'b0;
+    bvalid             = 1'b0;
+    rlast              = 1'b0;
+    rid                = '0;
+    rdata              = '0;
+    rresp              = '0;
+    bid                = '0;
+    bresp              = '0;
+    arready            = 1'b0;
+    awready            = 1'b0;
+    wready             = 1'b0;
+    pool_axi_req       = '0;
+    count_reads        = 0;
+    count_excl_reads   = 0;
+    count_writes       = 0;
+    count_write_done   = 0;
+    count_write_fail   = 0;
+    count_write_error  = 0;
+    count_read_error   = 0;
+    count_excl_okay    = 0;
+    count_out_of_order = 0;
+    count_w_before_aw  = 0;
+    count_full_rate    = 0;
+    count_channel_full = 0;
+    most_ar_waiting    = 0;
+    most_aw_waiting    = 0;
+    most_w_waiting     = 0;
+    for (int unsigned index = 0; index < PHASE_COUNT; index++) begin
+      count_stall_reads[index]  = 0;
+      count_stall_writes[index] = 0;
+      count_stall_passed[index] = 0;
+    end
     issue_number        = 0;
     last_returned_issue = 0;
     for (int unsigned word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
     for (int unsigned id = 0; id < N_IDS; id++) monitor_addr[id] = '0;
-    set_phase(0);
+    phase       = PHASE_FULL_RATE;
+    phase_cycle = 0;
+    stalled     = 1'b0;
+    set_phase();
     reset_port(3);
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
-      int unsigned phase;
-      phase = (cycle / 1000) % 4;
-      set_phase(phase);
+      phase = phase_e'((cycle / PHASE_CYCLES) % PHASE_COUNT);
+      phase_cycle = cycle % PHASE_CYCLES;
+      stalled     = phase inside {PHASE_W_STALL, PHASE_AW_STALL, PHASE_AR_STALL}
+                    && phase_cycle >= STALL_START && phase_cycle < STALL_END;
+      set_phase();
 
       @(negedge clk);
       if (cycle == CYCLES / 2 + 137) begin
@@ -645,21 +769,37 @@ module tb_axi_env
         continue;
       end
       drive_slave();
-      if (phase == 0) begin
+      if (phase == PHASE_FULL_RATE) begin
         arready = 1'b1;
         awready = 1'b1;
         wready  = 1'b1;
       end
+      if (stalled) begin
+        case (phase)
+          PHASE_W_STALL:  wready = 1'b0;
+          PHASE_AW_STALL: awready = 1'b0;
+          default:        arready = 1'b0;
+        endcase
+      end
       drive_pool();
       #1;
       // the buffers need two cycles to drain what a slower phase left
-      check_cycle(phase == 0 && cycle % 1000 >= 2);
+      check_cycle(phase == PHASE_FULL_RATE && phase_cycle >= 2);
     end
 
     if (count_reads == 0 || count_excl_reads == 0 || count_write_done == 0 || count_write_fail == 0
         || count_write_error == 0 || count_read_error == 0 || count_excl_okay == 0 || count_out_of_order == 0
         || count_w_before_aw == 0 || count_full_rate == 0) begin
       $fatal(1, "axi W=%0d: a case was never reached", N_WALKERS);
+    end
+    if (count_stall_reads[PHASE_W_STALL] == 0 || count_stall_reads[PHASE_AW_STALL] == 0
+        || count_stall_writes[PHASE_AR_STALL] == 0 || count_channel_full == 0) begin
+      $fatal(1, "axi W=%0d: no traffic beside a stalled channel", N_WALKERS);
+    end
+    if ((N_WALKERS >= 3 && (count_stall_passed[PHASE_W_STALL] == 0
+                            || count_stall_passed[PHASE_AW_STALL] == 0))
+        || (N_WALKERS - AR_WRITERS >= 2 && count_stall_passed[PHASE_AR_STALL] == 0)) begin
+      $fatal(1, "axi W=%0d: no request passed a stalled channel holding two", N_WALKERS);
     end
     $display(
         "axi W=%0d: %0d reads, %0d exclusive reads (%0d OKAY), %0d writes (%0d done, %0d failed, %0d errors)",
@@ -668,6 +808,13 @@ module tb_axi_env
     $display(
         "axi W=%0d: %0d read errors, %0d out-of-order returns, %0d W before AW, %0d full-rate requests",
         N_WALKERS, count_read_error, count_out_of_order, count_w_before_aw, count_full_rate);
+    $display(
+        "axi W=%0d: stalls W %0d reads %0d passed, AW %0d reads %0d passed, AR %0d writes %0d passed, %0d full",
+        N_WALKERS, count_stall_reads[PHASE_W_STALL], count_stall_passed[PHASE_W_STALL],
+        count_stall_reads[PHASE_AW_STALL], count_stall_passed[PHASE_AW_STALL],
+        count_stall_writes[PHASE_AR_STALL], count_stall_passed[PHASE_AR_STALL], count_channel_full);
+    $display("axi W=%0d: most waiting %0d AR, %0d AW, %0d W", N_WALKERS, most_ar_waiting,
+             most_aw_waiting, most_w_waiting);
     done = 1'b1;
   end
 
