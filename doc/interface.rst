@@ -205,7 +205,10 @@ along the path as the table below gives. No other path may pass from an input
 of a unit to one of its outputs in the same cycle, and the top holds no logic
 between two units. The walker pool therefore offers its walk ready to one
 slice at a time from a flop and decodes its result valid per slice ahead of
-the flop. The memory port's request ready comes from its buffer counts
+the flop. The offer moves round robin among the slices that present a walk,
+so a waiting slice is accepted before any other slice is offered twice, and a
+walker freed in one cycle is offered from the second cycle after it. The
+memory port's request ready comes from its buffer counts
 alone, and each AXI channel buffers one request per walker, so the ready is
 high whenever a walker presents a request. The memory port registers R and B
 before the walker pool, which adds one cycle to every walk access. Minimum

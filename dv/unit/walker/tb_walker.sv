@@ -82,15 +82,16 @@ module tb_walker
   walk_model model   = new(mem);
 
   longint unsigned cycle;
-  int              ready_percent = 100;
-  int              latency_max   = 1;
-  int              checked       = 0;
-  int              rewalks       = 0;
+  int              ready_percent   = 100;
+  int              present_percent = 75;
+  int              latency_max     = 1;
+  int              checked         = 0;
+  int              rewalks         = 0;
   int              fault_count[4];
-  int              nested_ok     = 0;
-  int              excl_fails    = 0;
+  int              nested_ok       = 0;
+  int              excl_fails      = 0;
   int              op_count[3];
-  bit              exact_mode    = 1'b1;
+  bit              exact_mode      = 1'b1;
   pte_t            mutate_on_excl[addr_t];
 
   class walk_item;
@@ -109,9 +110,6 @@ module tb_walker
   endclass
 
   walk_item send_queue[N_SLICES][$];
-  bit              slice_accepted_last[N_SLICES];
-  longint unsigned slice_accepted_cycle[N_SLICES];
-  int              back_to_back = 0;
   walk_item outstanding[N_SLICES][N_MSHR];
   int       outstanding_count;
   ad_update_t all_updates[$];
@@ -425,6 +423,8 @@ module tb_walker
       foreach (send_queue[slice]) send_queue[slice].delete();
       outstanding_count = 0;
     end else begin
+      int rsp_to;
+
       // ring node inputs, one cycle each
       ring_msg_valid_q <= 1'b0;
       ring_retire      <= '0;
@@ -438,32 +438,39 @@ module tb_walker
         retire_request = '0;
       end
 
-      // results
+      // results, each slice taking its own valid and the shared payload
       if (pool_regs_log_valid && !rsp_any) $fatal(1, "fault-log record without a walk result");
+      if (!$onehot0(pool_slice_rsp_valid)) $fatal(1, "result valid %b to several slices", pool_slice_rsp_valid);
+      rsp_to = -1;
+      for (int slice = 0; slice < N_SLICES; slice++) begin
+        if (pool_slice_rsp_valid[slice]) rsp_to = slice;
+      end
+      if (rsp_any && int'(pool_slice_rsp.slice) != rsp_to) begin
+        $fatal(1, "result valid to slice %0d with the payload of slice %0d", rsp_to, pool_slice_rsp.slice);
+      end
       if (rsp_any && pool_slice_rsp.dropped) begin
         walk_item item;
-        item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
-        if (item == null) $fatal(1, "dropped result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
+        item = outstanding[rsp_to][pool_slice_rsp.mshr];
+        if (item == null) $fatal(1, "dropped result for slice %0d mshr %0d with no walk", rsp_to,
                                  pool_slice_rsp.mshr);
         if (!item.drop_armed || cycle <= item.drop_after) begin
           $fatal(1, "walk of vpn %0h dropped with no covering message", item.req.vpn);
         end
         if (pool_slice_rsp.rewalk || pool_slice_rsp.result != '0) $fatal(1, "dropped result carries data");
         if (pool_regs_log_valid) $fatal(1, "dropped walk logged");
-        outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr] = null;
+        outstanding[rsp_to][pool_slice_rsp.mshr] = null;
         outstanding_count--;
         item.dropped = 1;
         item.done    = 1;
         drop_count++;
       end else if (rsp_any) begin
         walk_item item;
-        item = outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr];
-        if (item == null) $fatal(1, "result for slice %0d mshr %0d with no walk", pool_slice_rsp.slice,
-                                 pool_slice_rsp.mshr);
+        item = outstanding[rsp_to][pool_slice_rsp.mshr];
+        if (item == null) $fatal(1, "result for slice %0d mshr %0d with no walk", rsp_to, pool_slice_rsp.mshr);
         if (item.drop_armed && cycle > item.drop_after) begin
           $fatal(1, "walk of vpn %0h not dropped: %s", item.req.vpn, out_text(from_rsp(pool_slice_rsp)));
         end
-        outstanding[pool_slice_rsp.slice][pool_slice_rsp.mshr] = null;
+        outstanding[rsp_to][pool_slice_rsp.mshr] = null;
         outstanding_count--;
         item.got = from_rsp(pool_slice_rsp);
         check_result(item, item.got);
@@ -473,7 +480,7 @@ module tb_walker
             && item.req.ctx.g_mode != MODE_BARE) nested_ok++;
         if (item.got.rewalk) begin
           rewalks++;
-          if (!exact_mode) send_queue[pool_slice_rsp.slice].push_back(item);
+          if (!exact_mode) send_queue[rsp_to].push_back(item);
           else item.done = 1;
         end else begin
           item.done = 1;
@@ -494,9 +501,6 @@ module tb_walker
           foreach (model.updates[index]) all_updates.push_back(model.updates[index]);
           outstanding[slice][slice_pool_walk[slice].mshr] = item;
           outstanding_count++;
-          if (slice_accepted_last[slice] && slice_accepted_cycle[slice] == cycle - 1) back_to_back++;
-          slice_accepted_last[slice]  = 1;
-          slice_accepted_cycle[slice] = cycle;
           item.accepted = cycle;
           slice_pool_walk_valid[slice] <= 1'b0;
           if (item.message_on_send) accept_message_armed <= 1'b0;
@@ -508,7 +512,7 @@ module tb_walker
           for (int candidate = 0; candidate < N_MSHR; candidate++) begin
             if (outstanding[slice][candidate] == null && mshr < 0) mshr = candidate;
           end
-          if (mshr >= 0 && $urandom_range(3) != 0) begin
+          if (mshr >= 0 && $urandom_range(99) < present_percent) begin
             sst_walk_req_t req;
             req                          = send_queue[slice][0].req;
             req.slice                    = SLICE_ID_W'(slice);
@@ -538,6 +542,214 @@ module tb_walker
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Offer model and full-rate coverage
+  // ---------------------------------------------------------------------------
+  // The offer of a cycle is decided at the end of the cycle before, and only
+  // while a context stays free after that cycle's acceptance. A context is
+  // free from the cycle in which its result reaches the slices. Waiting
+  // slices are offered in turn after the slice last offered. With none
+  // waiting, the slice just served is offered again, or else the next one.
+  //
+  // No starvation bound is specified, so the one the rotation gives is
+  // checked. A waiting slice is offered the ready before any other slice is
+  // offered twice, so it is accepted within N_SLICES - 1 offers to other
+  // slices, counted from the cycle it first presents. With a context free in
+  // every cycle that is a wait of at most N_SLICES - 1 cycles.
+  localparam int FULL_RATE_STRETCH = 64;
+
+  int                  model_busy;
+  bit                  model_active;
+  int                  model_last;
+  logic [N_SLICES-1:0] model_offer;
+  logic [N_SLICES-1:0] valid_prev;
+  logic [N_SLICES-1:0] accept_prev;
+  logic [N_SLICES-1:0] new_request_prev;
+  int                  free_prev;
+  int                  rsp_prev;
+  int                  wait_offers[N_SLICES];
+  logic [N_SLICES-1:0] wait_offered[N_SLICES];
+  int                  wait_offers_max;
+  int                  wait_cycles[N_SLICES];
+  int                  wait_cycles_max;
+  int                  accept_run;
+  int                  accept_run_max;
+  int                  full_run;
+  int                  full_run_max;
+
+  // coverage
+  int cov_accept_repeat[N_SLICES];
+  int cov_accept_switch[N_SLICES];
+  int cov_rsp_repeat[N_SLICES];
+  int cov_rsp_switch[N_SLICES];
+  int cov_full_rate_cycles;
+  int cov_full_rate_stretches;
+  int cov_accept_runs;
+  int cov_freed_at_request;
+  int cov_result_at_request;
+  int cov_wait_at_bound;
+  int cov_contended_offers;
+
+  function automatic int next_in_turn(logic [N_SLICES-1:0] request, int last);
+    for (int step = 1; step <= N_SLICES; step++) begin
+      if (request[(last + step) % N_SLICES]) return (last + step) % N_SLICES;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_busy       = 0;
+      model_active     = 0;
+      model_last       = N_SLICES - 1;
+      model_offer      = '0;
+      valid_prev       = '0;
+      accept_prev      = '0;
+      new_request_prev = '0;
+      free_prev        = N_WALKERS;
+      rsp_prev         = -1;
+      accept_run       = 0;
+      full_run         = 0;
+      foreach (wait_offers[slice]) begin
+        wait_offers[slice]  = 0;
+        wait_offered[slice] = '0;
+        wait_cycles[slice]  = 0;
+      end
+    end else begin
+      logic [N_SLICES-1:0] accept;
+      logic [N_SLICES-1:0] waiting;
+      logic [N_SLICES-1:0] new_request;
+      logic [N_SLICES-1:0] request;
+      int                  free;
+      int                  rsp_slice;
+      int                  offered;
+
+      rsp_slice = -1;
+      offered   = -1;
+      for (int slice = 0; slice < N_SLICES; slice++) begin
+        if (pool_slice_rsp_valid[slice]) rsp_slice = slice;
+        if (pool_slice_walk_ready[slice]) offered = slice;
+      end
+      free = N_WALKERS - model_busy + int'(rsp_slice >= 0);
+      if (free < 0 || free > N_WALKERS) $fatal(1, "cycle %0d: %0d walkers free in the model", cycle, free);
+
+      // offer against the model
+      if (pool_slice_walk_ready !== model_offer) begin
+        $fatal(1, "cycle %0d: walk ready %b, model offers %b (valid %b, last valid %b, accepted %b, %0d free)",
+               cycle, pool_slice_walk_ready, model_offer, slice_pool_walk_valid, valid_prev, accept_prev, free);
+      end
+      accept      = slice_pool_walk_valid & pool_slice_walk_ready;
+      waiting     = slice_pool_walk_valid & ~accept;
+      new_request = slice_pool_walk_valid & ~(valid_prev & ~accept_prev);
+      if (!$onehot0(pool_slice_walk_ready)) $fatal(1, "cycle %0d: walk ready %b", cycle, pool_slice_walk_ready);
+      if (accept != '0 && free == 0) $fatal(1, "cycle %0d: walk accepted with every walker busy", cycle);
+
+      // starvation bound per waiting slice
+      for (int slice = 0; slice < N_SLICES; slice++) begin
+        if (!slice_pool_walk_valid[slice]) begin
+          wait_offers[slice]  = 0;
+          wait_offered[slice] = '0;
+          wait_cycles[slice]  = 0;
+        end else if (offered == slice) begin
+          if (wait_offers[slice] == N_SLICES - 1) cov_wait_at_bound++;
+          if (wait_offers[slice] > wait_offers_max) wait_offers_max = wait_offers[slice];
+          if (wait_cycles[slice] > wait_cycles_max) wait_cycles_max = wait_cycles[slice];
+          wait_offers[slice]  = 0;
+          wait_offered[slice] = '0;
+          wait_cycles[slice]  = 0;
+        end else begin
+          wait_cycles[slice]++;
+          if (offered >= 0) begin
+            if (wait_offered[slice][offered]) begin
+              $fatal(1, "cycle %0d: slice %0d offered twice while slice %0d waits", cycle, offered, slice);
+            end
+            wait_offered[slice][offered] = 1'b1;
+            wait_offers[slice]++;
+          end
+          if (wait_offers[slice] > N_SLICES - 1) begin
+            $fatal(1, "cycle %0d: slice %0d waits after %0d offers to others", cycle, slice, wait_offers[slice]);
+          end
+        end
+      end
+
+      // acceptances in consecutive cycles
+      for (int slice = 0; slice < N_SLICES; slice++) begin
+        if (accept[slice] && accept_prev[slice]) cov_accept_repeat[slice]++;
+        if (accept[slice] && (accept_prev & ~accept) != '0) cov_accept_switch[slice]++;
+      end
+      accept_run = (accept != '0) ? accept_run + 1 : 0;
+      if (accept_run == N_WALKERS) cov_accept_runs++;
+      if (accept_run > accept_run_max) accept_run_max = accept_run;
+
+      // every slice presenting
+      full_run = (&slice_pool_walk_valid) ? full_run + 1 : 0;
+      if (full_run == FULL_RATE_STRETCH) cov_full_rate_stretches++;
+      if (full_run > full_run_max) full_run_max = full_run;
+      if ((&slice_pool_walk_valid) && accept != '0) cov_full_rate_cycles++;
+
+      // results in consecutive cycles
+      if (rsp_slice >= 0 && rsp_prev == rsp_slice) cov_rsp_repeat[rsp_slice]++;
+      if (rsp_slice >= 0 && rsp_prev >= 0 && rsp_prev != rsp_slice) cov_rsp_switch[rsp_slice]++;
+
+      // every walker busy as a new walk arrives, one freed in that cycle
+      // (result seen in the next) or one result returning in it
+      if (free_prev == 0 && rsp_slice >= 0 && new_request_prev != '0) cov_freed_at_request++;
+      if (free == 1 && rsp_slice >= 0 && new_request != '0) cov_result_at_request++;
+
+      // next offer
+      request     = (waiting != '0) ? waiting : ((accept != '0) ? accept : '1);
+      model_offer = '0;
+      if (model_active && free - int'(accept != '0) > 0) begin
+        model_last              = next_in_turn(request, model_last);
+        model_offer[model_last] = 1'b1;
+        if ($countones(waiting) > 1) cov_contended_offers++;
+      end
+      model_active     = 1;
+      model_busy       = model_busy - int'(rsp_slice >= 0) + int'(accept != '0);
+      valid_prev       = slice_pool_walk_valid;
+      accept_prev      = accept;
+      new_request_prev = new_request;
+      free_prev        = free;
+      rsp_prev         = rsp_slice;
+    end
+  end
+
+  task automatic report_coverage();
+    string names[$];
+    int    counts[$];
+    for (int slice = 0; slice < N_SLICES; slice++) begin
+      names.push_back($sformatf("slice %0d accepted in consecutive cycles", slice));
+      counts.push_back(cov_accept_repeat[slice]);
+      names.push_back($sformatf("slice %0d accepted the cycle after another", slice));
+      counts.push_back(cov_accept_switch[slice]);
+      names.push_back($sformatf("slice %0d result in consecutive cycles", slice));
+      counts.push_back(cov_rsp_repeat[slice]);
+      names.push_back($sformatf("slice %0d result the cycle after another", slice));
+      counts.push_back(cov_rsp_switch[slice]);
+    end
+    names.push_back("cycles every slice presents, one accepted");
+    counts.push_back(cov_full_rate_cycles);
+    names.push_back($sformatf("stretches of %0d cycles every slice presents", FULL_RATE_STRETCH));
+    counts.push_back(cov_full_rate_stretches);
+    names.push_back($sformatf("runs of %0d acceptances in consecutive cycles", N_WALKERS));
+    counts.push_back(cov_accept_runs);
+    names.push_back("all walkers busy, one freed as a walk arrives");
+    counts.push_back(cov_freed_at_request);
+    names.push_back("all walkers busy, result as a walk arrives");
+    counts.push_back(cov_result_at_request);
+    names.push_back("offers among two or more waiting slices");
+    counts.push_back(cov_contended_offers);
+    names.push_back($sformatf("acceptances after %0d offers to others", N_SLICES - 1));
+    counts.push_back(cov_wait_at_bound);
+    $display("full-rate coverage");
+    foreach (names[index]) $display("  %-48s %0d", names[index], counts[index]);
+    $display("  longest run of acceptances %0d, of every slice presenting %0d cycles", accept_run_max, full_run_max);
+    $display("  longest wait %0d offers to others, %0d cycles", wait_offers_max, wait_cycles_max);
+    foreach (counts[index]) begin
+      if (counts[index] == 0) $fatal(1, "coverage event never seen: %s", names[index]);
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Test helpers
@@ -1320,24 +1532,39 @@ module tb_walker
     ready_percent = 70;
     latency_max   = 24;
     for (int walk = 0; walk < walks; walk++) begin
-      int    pick;
-      addr_t vpn;
-      pick = $urandom_range(spaces.size() - 1);
-      if (spaces[pick].pages.size() > 0 && $urandom_range(4) != 0) begin
-        int entry;
-        entry = $urandom_range(spaces[pick].pages.size() - 1);
-        vpn   = spaces[pick].pages[entry]
-              | ({$urandom, $urandom} & ((addr_t'(1) << (9 * spaces[pick].page_levels[entry])) - 1));
-      end else begin
-        vpn = {$urandom, $urandom} & ((addr_t'(1) << spaces[pick].vpn_bits) - 1);
-      end
-      void'(queue_walk(spaces[pick].ctx, vpn, sst_access_e'($urandom_range(2)), sst_priv_e'($urandom_range(1)),
-                       $urandom_range(1), $urandom_range(1), $urandom_range(1)));
+      queue_random_walk(-1);
       if (walk % 64 == 63) wait_idle_below(48);
     end
     wait_idle();
+    check_updates_only(initial_words);
+    mem.clear_controls();
+    $display("  %0d random walks checked, %0d rewalks", walks, rewalks);
+    $display("  results so far: none %0d, page %0d, guest-page %0d, access %0d, nested translated %0d",
+             fault_count[FAULT_NONE], fault_count[FAULT_PAGE], fault_count[FAULT_GUEST_PAGE],
+             fault_count[FAULT_ACCESS], nested_ok);
+    $display("  memory requests: read %0d, exclusive read %0d, exclusive write %0d", op_count[MEM_READ],
+             op_count[MEM_READ_EXCL], op_count[MEM_WRITE_EXCL]);
+  endtask
 
-    // memory only changed by the A/D bits that some walk had to set
+  // a walk in a random space, mostly to a mapped page
+  function automatic void queue_random_walk(int slice);
+    int    pick;
+    addr_t vpn;
+    pick = $urandom_range(spaces.size() - 1);
+    if (spaces[pick].pages.size() > 0 && $urandom_range(4) != 0) begin
+      int entry;
+      entry = $urandom_range(spaces[pick].pages.size() - 1);
+      vpn   = spaces[pick].pages[entry]
+            | ({$urandom, $urandom} & ((addr_t'(1) << (9 * spaces[pick].page_levels[entry])) - 1));
+    end else begin
+      vpn = {$urandom, $urandom} & ((addr_t'(1) << spaces[pick].vpn_bits) - 1);
+    end
+    void'(queue_walk(spaces[pick].ctx, vpn, sst_access_e'($urandom_range(2)), sst_priv_e'($urandom_range(1)),
+                     $urandom_range(1), $urandom_range(1), $urandom_range(1), slice));
+  endfunction
+
+  // memory only changed by the A/D bits that some walk had to set
+  function automatic void check_updates_only(pte_t initial_words[addr_t]);
     foreach (all_updates[index]) begin
       addr_t key;
       key = all_updates[index].addr >> 3;
@@ -1349,14 +1576,7 @@ module tb_walker
                initial_words.exists(key) ? initial_words[key] : '0);
       end
     end
-    mem.clear_controls();
-    $display("  %0d random walks checked, %0d rewalks", walks, rewalks);
-    $display("  results so far: none %0d, page %0d, guest-page %0d, access %0d, nested translated %0d",
-             fault_count[FAULT_NONE], fault_count[FAULT_PAGE], fault_count[FAULT_GUEST_PAGE],
-             fault_count[FAULT_ACCESS], nested_ok);
-    $display("  memory requests: read %0d, exclusive read %0d, exclusive write %0d", op_count[MEM_READ],
-             op_count[MEM_READ_EXCL], op_count[MEM_WRITE_EXCL]);
-  endtask
+  endfunction
 
   function automatic void add_space(sst_ctx_t ctx, int vpn_bits, bit g_stage, int target_bits, space_c targets);
     space_c space;
@@ -1367,6 +1587,80 @@ module tb_walker
 
   task automatic wait_idle_below(int limit);
     while (pending_walks() > limit) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Full request rate
+  // ---------------------------------------------------------------------------
+  // Every slice presents a walk in every cycle. Bursts from idle find every
+  // walker free, every second one coming from a single slice, and the long
+  // run keeps the walkers saturated while results return at the rate the
+  // step pipeline allows.
+  task automatic test_full_rate(int bursts, int walks);
+    pte_t            initial_words[addr_t];
+    longint unsigned start;
+
+    $display("full request rate");
+    start           = cycle;
+    initial_words   = mem.words;
+    all_updates.delete();
+    exact_mode      = 0;
+    ready_percent   = 100;
+    latency_max     = 2;
+    present_percent = 100;
+    for (int burst = 0; burst < bursts; burst++) begin
+      for (int walk = 0; walk < 2 * N_WALKERS; walk++) begin
+        queue_random_walk((burst % 2 == 0) ? walk % N_SLICES : (burst / 2) % N_SLICES);
+      end
+      wait_idle();
+    end
+    for (int walk = 0; walk < walks; walk++) queue_random_walk(walk % N_SLICES);
+    wait_idle();
+    check_updates_only(initial_words);
+    present_percent = 75;
+    $display("  %0d bursts of %0d walks, then %0d walks with every slice presenting, %0d cycles", bursts,
+             2 * N_WALKERS, walks, cycle - start);
+  endtask
+
+  // Every walker is busy and a new walk is presented a swept number of
+  // cycles later, so some delay puts it in the cycle a walker is freed.
+  task automatic test_freed_at_request();
+    addr_t           root;
+    sst_ctx_t        ctx;
+    walk_item        items[$];
+    walk_item        late;
+    int              seen;
+    longint unsigned start;
+
+    $display("all walkers busy, new walk as one is freed");
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    for (int page = 0; page <= N_WALKERS; page++) begin
+      void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00c00 + page, 0, make_pte('h7_0c00 + page, LEAF_RWX)));
+    end
+    exact_mode      = 1;
+    ready_percent   = 100;
+    latency_max     = 1;
+    present_percent = 100;
+    seen            = cov_freed_at_request;
+    start           = cycle;
+    for (int delay = 0; delay < 64; delay++) begin
+      items.delete();
+      for (int walk = 0; walk < N_WALKERS; walk++) begin
+        items.push_back(queue_walk(ctx, 'h00c00 + walk, ACCESS_LOAD, PRIV_S, 0, 0, 0, walk % N_SLICES));
+      end
+      foreach (items[index]) wait_accepted(items[index]);
+      repeat (delay) @(negedge clk);
+      late = queue_walk(ctx, 'h00c00 + N_WALKERS, ACCESS_LOAD, PRIV_S, 0, 0, 0, delay % N_SLICES);
+      items.push_back(late);
+      wait_idle();
+      foreach (items[index]) begin
+        if (!items[index].done || items[index].got.fault != FAULT_NONE) $fatal(1, "walk %0d, delay %0d", index, delay);
+      end
+    end
+    present_percent = 75;
+    $display("  new walk after 0 to 63 cycles: freed in its cycle %0d times, %0d cycles", cov_freed_at_request - seen,
+             cycle - start);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1770,6 +2064,8 @@ module tb_walker
       test_insert_race();
       test_log_disable();
       test_random(8000);
+      test_full_rate(16, 2000);
+      test_freed_at_request();
       test_reset();
     end
 
@@ -1778,8 +2074,7 @@ module tb_walker
       if (log_count[cause] == 0) $fatal(1, "no fault-log record of cause %s", sst_log_cause_e'(cause));
     end
     if (log_implicit == 0) $fatal(1, "no implicit guest-page fault logged");
-    if (back_to_back == 0) $fatal(1, "no slice had walks accepted in consecutive cycles");
-    $display("%0d walks accepted in the cycle after one of the same slice", back_to_back);
+    report_coverage();
     $display("fault-log records checked: page %0d, guest-page %0d (implicit %0d), access %0d, retry limit %0d",
              log_count[LOG_PAGE], log_count[LOG_GUEST_PAGE], log_implicit, log_count[LOG_ACCESS],
              log_count[LOG_AD_RETRY]);
