@@ -34,6 +34,11 @@ module sst_l2_slice_checker
     input logic        mshr_join,
     input logic        mshr_alloc,
 
+    // compare stage
+    input logic                                            hit_given,
+    input sst_l2_entry_t                                   hit_entry,
+    input logic          [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q,
+
     // context table
     input logic            [VM_TABLE_SIZE-1:0] ctx_valid,
     input sst_l2_ctx_key_t                     ctx_key         [VM_TABLE_SIZE],
@@ -48,7 +53,8 @@ module sst_l2_slice_checker
     input sst_l2_mshr_state_e                 mshr_state       [N_MSHR],
     input logic                               mshr_result_valid,
     input sst_walk_rsp_t                      mshr_result,
-    input logic                               fill_valid,
+    input logic                               fill_write,
+    input logic                               fill_cancel,
     input logic               [   N_MSHR-1:0] holder_wait,
     input logic                               mshr_drop,
     input logic                               mshr_complete,
@@ -157,13 +163,21 @@ module sst_l2_slice_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_match))
   else $error("two MSHRs hold one page");
 
-  a_mshr_count :
-  assert property (@(posedge clk) disable iff (!rst_n) unsigned'($countones(mshr_busy)) <= N_MSHR)
-  else $error("more than N_MSHR MSHRs busy");
+  // Only an allocation makes an MSHR busy and only a completion frees one.
+  logic [MSHR_ID_W:0] busy_count;
+  logic [MSHR_ID_W:0] busy_count_q;
 
-  a_alloc_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> !(&mshr_busy))
-  else $error("MSHR allocated with none free");
+  assign busy_count = (MSHR_ID_W + 1)'(unsigned'($countones(mshr_busy)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_count_q <= '0;
+    else if (mshr_alloc && !mshr_complete) busy_count_q <= busy_count_q + 1'b1;
+    else if (mshr_complete && !mshr_alloc) busy_count_q <= busy_count_q - 1'b1;
+  end
+
+  a_mshr_count :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_count == busy_count_q)
+  else $error("MSHR taken or freed other than by allocation and completion");
 
   a_result_for_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,12 +186,23 @@ module sst_l2_slice_checker
 
   a_fill_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid |-> mshr_result.result.fault == FAULT_NONE)
+      fill_write |-> mshr_result.result.fault == FAULT_NONE)
   else $error("fill of a faulting walk");
 
   a_drop_not_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_drop |-> !mshr_complete && !fill_valid)
-  else $error("dropped walk result filled or answered");
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_drop |=> !slice_xbar_cpl_valid)
+  else $error("dropped walk result answered");
+
+  // A covered result is found late and still writes its way, so the arrays
+  // must see the cancel. The array checker shows the way is left invalid.
+  a_drop_fill_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_drop && fill_write |-> fill_cancel)
+  else $error("dropped walk result filled without a cancel");
+
+  a_marked_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_result_valid && mshr_result.dropped |-> !fill_write)
+  else $error("walk result marked by the pool was written");
 
   for (genvar id = 0; id < N_MSHR; id++) begin : g_mshr_wait
     a_pending_not_waiting :
@@ -185,6 +210,27 @@ module sst_l2_slice_checker
         mshr_state[id] == MSHR_PENDING |-> !holder_wait[id])
     else $error("MSHR pending while its re-send is held");
   end
+
+  // ---------------------------------------------------------------------------
+  // Covered hits
+  // ---------------------------------------------------------------------------
+  // The arrays look up the coverage of every way ahead of the select. Here it
+  // is looked up for the selected entry only, as the rule is stated.
+  logic hit_covered;
+
+  always_comb begin
+    hit_covered = 1'b0;
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+      if (desc_active[issuer]
+          && compare_cover_q[issuer][hit_entry.leaf.s1_perm.g][hit_entry.leaf.s1_level]) begin
+        hit_covered = 1'b1;
+      end
+    end
+  end
+
+  a_hit_not_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid_q && hit_given |-> !hit_covered)
+  else $error("hit given on an entry an active invalidation covers");
 
   // ---------------------------------------------------------------------------
   // Invalidation engine
@@ -291,6 +337,9 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .compare_req_q          (compare_req_q),
     .mshr_join              (mshr_join),
     .mshr_alloc             (mshr_alloc),
+    .hit_given              (hit_given),
+    .hit_entry              (hit_entry),
+    .compare_cover_q        (compare_cover_q),
     .ctx_valid              (u_ctx_table.valid_q),
     .ctx_key                (u_ctx_table.key_q),
     .ctx_alloc              (ctx_alloc),
@@ -302,7 +351,8 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .mshr_state             (u_mshr.state_q),
     .mshr_result_valid      (u_mshr.result_valid_q),
     .mshr_result            (u_mshr.result_q),
-    .fill_valid             (fill_write && !fill_cancel),
+    .fill_write             (fill_write),
+    .fill_cancel            (fill_cancel),
     .holder_wait            (holder_wait),
     .mshr_drop              (u_mshr.drop),
     .mshr_complete          (u_mshr.complete),

@@ -515,9 +515,9 @@ module sst_walker_pool
   // ---------------------------------------------------------------------------
   // The valid is decoded per slice ahead of its flop, because the slices have
   // no time left to decode it themselves.
-  logic [N_SLICES-1:0] rsp_slice;
-  logic [N_SLICES-1:0] rsp_valid_q;
-  sst_walk_rsp_t       rsp_q;
+  logic          [N_SLICES-1:0] rsp_slice;
+  logic          [N_SLICES-1:0] rsp_valid_q;
+  sst_walk_rsp_t                rsp_q;
 
   always_comb begin
     for (int unsigned slice = 0; slice < N_SLICES; slice++) begin

@@ -371,6 +371,7 @@ module tb_l2;
   int                             retire_delay = 0;
   int                             force_marked_count = 0;
   int                             drops_seen = 0;
+  int                             cancels_seen = 0;
   int                             fences_seen = 0;
   bit                             random_fences = 0;
   int                             latency_max_of          [        3];
@@ -1002,6 +1003,7 @@ module tb_l2;
       check_walk_result();
       check_completion();
       issued_id[cycle%8] = req_valid ? id_of(req.l1, req.entry) : -1;
+      if (u_dut.fill_write && u_dut.fill_cancel) cancels_seen++;
     end
     plan_next_cycle();
   end
@@ -1853,7 +1855,11 @@ module tb_l2;
     test_random(50000, 0, 1);
     $display("random: %0d hits, %0d retries, %0d completions, %0d walks, %0d rewalks, %0d resets",
              hits, retries, completions, walks_seen, rewalks_seen, resets_seen);
-    $display("fences: %0d arrivals, %0d dropped walk results", fences_seen, drops_seen);
+    $display("fences: %0d arrivals, %0d dropped walk results, %0d cancelled fills", fences_seen,
+             drops_seen, cancels_seen);
+
+    // the array checker's cancelled-fill assertion must have been exercised
+    if (cancels_seen == 0) fail("no fill was cancelled");
     $display(
         "MEASURE slice_done_latency_max address=%0d asid=%0d vm=%0d (over %0d, %0d, %0d fences)",
         latency_max_of[0], latency_max_of[1], latency_max_of[2], latency_count_of[0],

@@ -1,0 +1,114 @@
+// =============================================================================
+// sst_l2_array_checker.sv : assertions bound into the L2 array
+// =============================================================================
+
+// The reset is both a flop reset and an assertion disable here.
+/* verilator lint_off SYNCASYNCNET */
+module sst_l2_array_checker
+  import sst_pkg::*;
+#(
+    parameter  int unsigned SETS  = 128,
+    parameter  int unsigned WAYS  = 8,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned WAY_W = $clog2(WAYS)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          enable,
+    input logic                          fill_valid,
+    input logic                          fill_cancel,
+    input logic [   SET_W-1:0]           fill_set,
+    input logic [   WAY_W-1:0]           fill_victim,
+    input logic [    WAYS-1:0]           valid_q      [SETS],
+    input logic [    SETS-1:0][WAYS-1:0] inval_clear,
+    input logic                          clear_valid,
+    input logic [VM_TAG_W-1:0]           clear_ctx_tag,
+    input logic [VM_TAG_W-1:0]           ctx_tag_q    [SETS][WAYS]
+);
+
+  // ---------------------------------------------------------------------------
+  // Fill outcome
+  // ---------------------------------------------------------------------------
+  // A cancelled fill has written its way's payload, so only the valid bit
+  // keeps the stale leaf from being hit.
+  logic             cancel_q;
+  logic             install_q;
+  logic [SET_W-1:0] fill_set_q;
+  logic [WAY_W-1:0] fill_way_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q  <= 1'b0;
+      install_q <= 1'b0;
+    end else begin
+      cancel_q  <= fill_valid && fill_cancel;
+      install_q <= fill_valid && !fill_cancel && enable && !inval_clear[fill_set][fill_victim];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      fill_set_q <= fill_set;
+      fill_way_q <= fill_victim;
+    end
+  end
+
+  a_cancelled_fill_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_q |-> !valid_q[fill_set_q][fill_way_q])
+  else $error("cancelled fill left its way valid");
+
+  a_fill_installed :
+  assert property (@(posedge clk) disable iff (!rst_n) install_q |-> valid_q[fill_set_q][fill_way_q])
+  else $error("fill left its way invalid");
+
+  // ---------------------------------------------------------------------------
+  // Context clear
+  // ---------------------------------------------------------------------------
+  // A fill never carries the tag being cleared, because its MSHR pins it, so
+  // no way of the cleared tag is valid after the clear.
+  logic                clear_q;
+  logic [VM_TAG_W-1:0] clear_tag_q;
+  logic                clear_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_q <= 1'b0;
+    else clear_q <= clear_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_valid) clear_tag_q <= clear_ctx_tag;
+  end
+
+  always_comb begin
+    clear_left = 1'b0;
+    for (int unsigned set = 0; set < SETS; set++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (valid_q[set][way] && ctx_tag_q[set][way] == clear_tag_q) clear_left = 1'b1;
+      end
+    end
+  end
+
+  a_cleared_context_gone :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> !clear_left)
+  else $error("way of a cleared context tag still valid");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind sst_l2_array sst_l2_array_checker #(
+    .SETS(SETS),
+    .WAYS(WAYS)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enable       (enable),
+    .fill_valid   (fill_valid),
+    .fill_cancel  (fill_cancel),
+    .fill_set     (fill_set),
+    .fill_victim  (fill_victim),
+    .valid_q      (valid_q),
+    .inval_clear  (inval_clear),
+    .clear_valid  (clear_valid),
+    .clear_ctx_tag(clear_ctx_tag),
+    .ctx_tag_q    (ctx_tag_q)
+);
