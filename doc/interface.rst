@@ -716,7 +716,14 @@ request to a page whose miss entry has a landed       joins it; it completes in 
 response not yet drained
 fifth distinct page while four misses are pending     ``LOOKUP_RETRY``
 several misses of one L1 waiting for one slice        sent to the slice in allocation order; a miss answered
-                                                      retry, or sent again after its drain, keeps its place
+                                                      retry, or sent again after its drain, keeps its place,
+                                                      except that a new miss placed in the cycle in which the
+                                                      retry lands or the drain is made is sent first. The
+                                                      miss passed found every MSHR busy, or it serves only
+                                                      requests that need an A or D update or were accepted
+                                                      after the new miss (their bound counts it as an earlier
+                                                      request), and the landing and the drain come too late
+                                                      in the cycle to hold the new miss back.
 requests of several L1s to one page at one slice      one MSHR holds them all, one walk is made, and one
                                                       completion-lane transfer reaches every waiting miss
                                                       entry in the same cycle

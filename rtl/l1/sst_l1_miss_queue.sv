@@ -190,7 +190,9 @@ module sst_l1_miss_queue
   logic                 next_has_free;
   logic                 stage1_matched_q;
   logic                 stage1_has_free_q;
-  logic [  L1_MISS-1:0] stage1_free;
+  logic                 stage2_allocates_q;
+  logic [MISS_ID_W-1:0] stage1_next_index_q;
+  logic [MISS_ID_W-1:0] stage2_alloc_index_q;
   logic [  L1_MISS-1:0] stage1_next_free;
   logic [MISS_ID_W-1:0] stage1_next_index;
   logic                 stage1_allocates;
@@ -217,21 +219,28 @@ module sst_l1_miss_queue
   assign next_free_spare = next_free & ~lowest_of(next_free);
   assign next_has_free = next_stage2_allocates ? (|next_free_spare) : (|next_free);
 
+  // The entry numbers that the new misses present are taken from the same
+  // free entries a cycle ahead, so that the request payload leaves flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage1_matched_q  <= 1'b0;
-      stage1_has_free_q <= 1'b1;
+      stage1_matched_q     <= 1'b0;
+      stage1_has_free_q    <= 1'b1;
+      stage2_allocates_q   <= 1'b0;
+      stage1_next_index_q  <= '0;
+      stage2_alloc_index_q <= '0;
     end else begin
       if (lookup_valid) stage1_matched_q <= next_matched;
-      stage1_has_free_q <= next_has_free;
+      stage1_has_free_q    <= next_has_free;
+      stage2_allocates_q   <= next_stage2_allocates;
+      stage1_next_index_q  <= index_of(highest_of(next_free));
+      stage2_alloc_index_q <= index_of(lowest_of(next_free));
     end
   end
 
   // The slow miss takes the lowest free entry and the plain miss the highest,
   // so the entry of a new request depends on the entry states alone.
-  assign stage1_free = ~live & ~stage2_alloc;
   assign stage1_next_free = highest_of(~live);
-  assign stage1_next_index = index_of(stage1_next_free);
+  assign stage1_next_index = stage1_next_index_q;
   assign stage1_can_queue = stage1_matched_q || stage1_has_free_q;
   assign stage1_allocates = stage1_miss && !stage1_matched_q && stage1_has_free_q;
   assign stage1_join = stage1_miss ? stage1_match : '0;
@@ -252,6 +261,12 @@ module sst_l1_miss_queue
     end
   end
 
+  logic [N_TAGS-1:0] stage1_tag_bit;
+  logic [N_TAGS-1:0] stage2_tag_bit;
+
+  assign stage1_tag_bit = {{(N_TAGS - 1) {1'b0}}, 1'b1} << stage1_tag;
+  assign stage2_tag_bit = {{(N_TAGS - 1) {1'b0}}, 1'b1} << stage2_tag_q;
+
   always_ff @(posedge clk) begin
     if (stage1_slow) begin
       stage2_tag_q   <= stage1_tag;
@@ -266,12 +281,15 @@ module sst_l1_miss_queue
   // Slice request ports
   // ---------------------------------------------------------------------------
   logic [ N_SLICES-1:0]               port_valid_q;
-  logic [MISS_ID_W-1:0]               port_entry_q     [N_SLICES];
+  logic [MISS_ID_W-1:0]               port_entry_q       [N_SLICES];
+  logic [ N_SLICES-1:0]               port_slow_here;
+  logic [ N_SLICES-1:0]               port_slow;
   logic [ N_SLICES-1:0]               port_fast;
+  logic [MISS_ID_W-1:0]               stage2_alloc_index;
   logic [ N_SLICES-1:0]               port_waiting;
-  logic [  L1_MISS-1:0]               port_candidates  [N_SLICES];
-  logic [  L1_MISS-1:0]               port_oldest      [N_SLICES];
-  logic [MISS_ID_W-1:0]               port_oldest_index[N_SLICES];
+  logic [  L1_MISS-1:0]               port_candidates    [N_SLICES];
+  logic [  L1_MISS-1:0]               port_oldest        [N_SLICES];
+  logic [MISS_ID_W-1:0]               port_oldest_index  [N_SLICES];
   logic [  L1_MISS-1:0][N_SLICES-1:0] entry_slice;
   logic [  L1_MISS-1:0]               entry_oldest;
   logic [  L1_MISS-1:0]               entry_present;
@@ -281,9 +299,12 @@ module sst_l1_miss_queue
   logic [  L1_MISS-1:0]               entry_load_now;
 
   // Valid and payload never depend on ready, so the grant loop through the
-  // crossbar arbiter stays open. A new miss is presented in its response
-  // cycle from the stage 1 flops, so only valid and the entry index are
-  // decided in that cycle.
+  // crossbar arbiter stays open. A new miss is presented in its placement
+  // cycle from the stage flops, so only valid and the entry index are decided
+  // in that cycle. A retry landing or a drain in the same cycle comes too
+  // late to hold the new miss back, so the miss sent again goes after it.
+  assign stage2_alloc_index = stage2_alloc_index_q;
+
   always_comb begin
     for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
 
@@ -298,17 +319,25 @@ module sst_l1_miss_queue
       port_waiting[slice] = |port_candidates[slice];
       port_oldest_index[slice] = index_of(port_oldest[slice]);
 
-      // a plain miss goes straight out when nothing waits for its slice
+      // new entry straight out, the older slow miss first
+      port_slow_here[slice] = stage2_allocates_q && stage2_slice_q == SLICE_ID_W'(slice);
+      port_slow[slice] = port_slow_here[slice] && !port_valid_q[slice] && !port_waiting[slice];
       port_fast[slice] = stage1_allocates && stage1_slice == SLICE_ID_W'(slice)
-                      && !port_valid_q[slice] && !port_waiting[slice];
+                      && !port_valid_q[slice] && !port_waiting[slice] && !port_slow_here[slice];
 
-      l1_xbar_req_valid[slice] = port_valid_q[slice] || port_fast[slice];
+      l1_xbar_req_valid[slice] = port_valid_q[slice] || port_slow[slice] || port_fast[slice];
       if (port_valid_q[slice]) begin
         l1_xbar_req[slice].l1    = L1_ID_W'(L1_ID);
         l1_xbar_req[slice].entry = port_entry_q[slice];
         l1_xbar_req[slice].vpn   = vpn_q[port_entry_q[slice]];
         l1_xbar_req[slice].attr  = send_attr_q[port_entry_q[slice]];
         l1_xbar_req[slice].ctx   = ctx_q[port_entry_q[slice]];
+      end else if (port_slow_here[slice]) begin
+        l1_xbar_req[slice].l1    = L1_ID_W'(L1_ID);
+        l1_xbar_req[slice].entry = stage2_alloc_index;
+        l1_xbar_req[slice].vpn   = stage2_vpn_q;
+        l1_xbar_req[slice].attr  = stage2_attr_q;
+        l1_xbar_req[slice].ctx   = stage2_ctx_q;
       end else begin
         l1_xbar_req[slice].l1    = L1_ID_W'(L1_ID);
         l1_xbar_req[slice].entry = stage1_next_index;
@@ -326,14 +355,16 @@ module sst_l1_miss_queue
     for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
       for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
         entry_slice[entry][slice] = live[entry] ? slice_q[entry] == SLICE_ID_W'(slice)
-                                                : stage1_slice == SLICE_ID_W'(slice);
+                                  : stage2_alloc[entry] ? stage2_slice_q == SLICE_ID_W'(slice)
+                                  : stage1_slice == SLICE_ID_W'(slice);
       end
       entry_oldest[entry] = 1'b0;
       for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
         entry_oldest[entry] = entry_oldest[entry] || port_oldest[slice][entry];
       end
       entry_present[entry] = (state_q[entry] == MISS_PRESENT);
-      entry_presented[entry] = entry_present[entry] || (stage1_next_free[entry] && (|port_fast));
+      entry_presented[entry] = entry_present[entry] || (stage2_alloc[entry] && (|port_slow))
+                            || (stage1_next_free[entry] && (|port_fast));
       entry_ready[entry] = |(entry_slice[entry] & xbar_l1_req_ready);
       entry_granted[entry] = entry_presented[entry] && entry_ready[entry];
       entry_load_now[entry] = entry_oldest[entry] && !(|(entry_slice[entry] & port_valid_q));
@@ -348,9 +379,10 @@ module sst_l1_miss_queue
     end else begin
       for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
         if (xbar_l1_req_ready[slice] || !port_valid_q[slice]) begin
-          port_valid_q[slice] <= port_waiting[slice]
-                              || (port_fast[slice] && !xbar_l1_req_ready[slice]);
+          port_valid_q[slice] <= port_waiting[slice] || ((port_slow[slice] || port_fast[slice])
+                                                         && !xbar_l1_req_ready[slice]);
           if (port_waiting[slice]) port_entry_q[slice] <= port_oldest_index[slice];
+          else if (port_slow[slice]) port_entry_q[slice] <= stage2_alloc_index;
           else if (port_fast[slice]) port_entry_q[slice] <= stage1_next_index;
         end
       end
@@ -390,7 +422,9 @@ module sst_l1_miss_queue
   assign drain_index   = index_of(drain_grant);
   assign drain_result  = land_q[drain_index];
   assign drain_ctx     = ctx_q[drain_index];
-  assign drain_waiters = waiters_q[drain_index];
+  // A slow miss placed in the drain cycle is drained with the others, so that
+  // it is never sent again behind a new miss of the same cycle.
+  assign drain_waiters = waiters_q[drain_index] | (stage2_join[drain_index] ? stage2_tag_bit : '0);
 
   // same context with the G stage taken out, for the VS-only verdict
   always_comb begin
@@ -481,9 +515,7 @@ module sst_l1_miss_queue
     for (int unsigned tag = 0; tag < N_TAGS; tag++) begin
       if (drain_resend_tag[tag]) drain_resend_attr = drain_resend_attr | tag_attr_q[tag];
     end
-    if (!(|drain_stay)) begin
-      drain_resend_attr = stage2_join[drain_index] ? stage2_attr_q : stage1_attr;
-    end
+    if (!(|drain_stay)) drain_resend_attr = stage1_attr;
   end
 
   assign fill_valid = drain_valid && !drain_drop && drain_result.fault == FAULT_NONE && sst_ad_ok(
@@ -550,12 +582,6 @@ module sst_l1_miss_queue
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  logic [N_TAGS-1:0] stage1_tag_bit;
-  logic [N_TAGS-1:0] stage2_tag_bit;
-
-  assign stage1_tag_bit = {{(N_TAGS - 1) {1'b0}}, 1'b1} << stage1_tag;
-  assign stage2_tag_bit = {{(N_TAGS - 1) {1'b0}}, 1'b1} << stage2_tag_q;
-
   logic [L1_MISS-1:0] older_next[L1_MISS];
 
   // a new entry is the youngest, the slow miss older than a plain miss of the same cycle
@@ -584,7 +610,8 @@ module sst_l1_miss_queue
     for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
       joined[entry] = (stage1_dest[entry] ? stage1_tag_bit : '0)
                     | (stage2_dest[entry] ? stage2_tag_bit : '0);
-      remaining[entry] = (drain_waiters & ~drain_complete) | joined[entry]
+      remaining[entry] = (drain_waiters & ~drain_complete)
+                       | (stage1_dest[entry] ? stage1_tag_bit : '0)
                        | ((stage1_slow && stage1_match[entry]) ? stage1_tag_bit : '0);
     end
   end
@@ -603,7 +630,7 @@ module sst_l1_miss_queue
           if (stage1_alloc[entry]) begin
             state_stall[entry] = (|port_fast) ? MISS_PRESENT : MISS_QUEUED;
           end else if (stage2_alloc[entry]) begin
-            state_stall[entry] = MISS_QUEUED;
+            state_stall[entry] = (|port_slow) ? MISS_PRESENT : MISS_QUEUED;
           end
         end
         MISS_QUEUED: begin
@@ -687,8 +714,10 @@ module sst_l1_miss_queue
         land_q[entry] <= xbar_l1_land[entry].result;
       end
     end
-    if (|stage1_dest) tag_attr_q[stage1_tag] <= stage1_attr;
-    if (|stage2_dest) tag_attr_q[stage2_tag_q] <= stage2_attr_q;
+
+    // A slow miss writes its attributes a cycle before it is placed, because a
+    // drain in its placement cycle already checks it.
+    if ((|stage1_dest) || stage1_slow) tag_attr_q[stage1_tag] <= stage1_attr;
   end
 
 endmodule

@@ -31,7 +31,11 @@ module sst_l1_tlb_checker
     input logic                             stage1_valid,
     input logic            [L1_ENTRIES-1:0] stage1_hit,
     input logic                             stage1_any_hit,
-    input logic            [   L1_MISS-1:0] stage1_free,
+    input logic            [   L1_MISS-1:0] entry_live,
+    input logic            [   L1_MISS-1:0] stage2_alloc,
+    input logic                             stage2_allocates,
+    input logic            [ MISS_ID_W-1:0] stage1_next_index,
+    input logic            [ MISS_ID_W-1:0] stage2_alloc_index,
     input logic            [   L1_MISS-1:0] stage1_alloc,
     input logic            [   L1_MISS-1:0] stage1_match,
     input logic                             stage1_matched,
@@ -103,12 +107,31 @@ module sst_l1_tlb_checker
     @(posedge clk) disable iff (!rst_n)
     stage1_valid |-> stage1_matched == (|stage1_match));
 
+  // entries left for the plain miss after the slow miss is placed
+  logic [L1_MISS-1:0] stage1_free;
+
+  assign stage1_free = ~entry_live & ~stage2_alloc;
+
   a_free_summary :
   assert property (@(posedge clk) disable iff (!rst_n) stage1_has_free == (|stage1_free));
 
   logic alloc_in_free;
 
   assign alloc_in_free = $onehot0(stage1_alloc) && (stage1_alloc & ~stage1_free) == '0;
+
+  a_slow_alloc_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_allocates == (|stage2_alloc));
+
+  // the entry numbers presented by new misses are registered a cycle ahead
+  a_plain_miss_index :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    |stage1_alloc |-> stage1_alloc == {{(L1_MISS - 1) {1'b0}}, 1'b1} << stage1_next_index);
+
+  a_slow_miss_index :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    |stage2_alloc |-> stage2_alloc == {{(L1_MISS - 1) {1'b0}}, 1'b1} << stage2_alloc_index);
 
   a_plain_miss_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_in_free);
@@ -269,7 +292,11 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .stage1_valid      (stage1_valid_q),
     .stage1_hit        (stage1_hit),
     .stage1_any_hit    (stage1_any_hit),
-    .stage1_free       (u_miss_queue.stage1_free),
+    .entry_live        (u_miss_queue.live),
+    .stage2_alloc      (u_miss_queue.stage2_alloc),
+    .stage2_allocates  (u_miss_queue.stage2_allocates_q),
+    .stage1_next_index (u_miss_queue.stage1_next_index_q),
+    .stage2_alloc_index(u_miss_queue.stage2_alloc_index_q),
     .stage1_alloc      (u_miss_queue.stage1_alloc),
     .stage1_match      (u_miss_queue.stage1_match),
     .stage1_matched    (u_miss_queue.stage1_matched_q),

@@ -100,6 +100,9 @@ module tb_l1
     bit                    awaiting;
     longint                eligible_min;
     longint                eligible_max;
+    longint                seq;
+    longint                first_eligible;
+    bit                    shown;
     bit                    sent;
     bit                    landed;
     sst_result_t           result;
@@ -169,6 +172,7 @@ module tb_l1
   sst_attr_t tag_attr[N_TAGS];
   longint tag_join_min[N_TAGS];
   longint tag_join_max[N_TAGS];
+  longint tag_drain_from[N_TAGS];
   longint tag_cycle[N_TAGS];
 
   pending_t pending_q;
@@ -190,6 +194,14 @@ module tb_l1
   bit bulk_enable;
   longint budget_tag_cycle;
   int budget_tag;
+  int budget_cycles;
+  int budget_seen;
+  bit retry_once;
+  logic [VPN_W-1:0] retry_once_vpn;
+  longint retry_land_cycle;
+  logic [VPN_W-1:0] watch_place_vpn;
+  longint watch_place_cycle;
+  int case_failures;
 
   // next-cycle inputs, applied on the falling edge
   logic next_req_valid;
@@ -228,6 +240,11 @@ module tb_l1
   int cover_drain_join;
   int cover_guest_ad;
   int cover_slow_keep;
+  int cover_slow_drain_join;
+  int cover_fast_blocked;
+  int cover_presented;
+  int cover_requeue_slow;
+  longint group_seq;
   int cover_vs_denied;
   int cover_vs_permitted;
   int cover_send_in_arrival;
@@ -501,6 +518,11 @@ module tb_l1
     int                      index;
     logic        [VPN_W-1:0] offset;
     rsp = '0;
+    if (retry_once && request.vpn == retry_once_vpn) begin
+      retry_once = 1'b0;
+      rsp.retry  = 1'b1;
+      return rsp;
+    end
     if ($urandom_range(0, 99) < retry_pct) begin
       rsp.retry = 1'b1;
       return rsp;
@@ -720,6 +742,10 @@ module tb_l1
     tag_cycle[p.tag]    = p.cycle;
     tag_join_min[p.tag] = plain_possible ? cycle : cycle + 1;
     tag_join_max[p.tag] = slow_possible ? cycle + 1 : cycle;
+
+    // A plain miss misses the drain of its response cycle. A slow miss joins
+    // a cycle later and is drained with the others from that cycle on.
+    tag_drain_from[p.tag] = cycle + 1;
     if (group_index >= 0) begin
       groups[group_index].waiters[p.tag] = 1'b1;
       cover_join++;
@@ -732,8 +758,11 @@ module tb_l1
       group.waiters[p.tag] = 1'b1;
       group.entry          = -1;
       group.awaiting       = 1'b1;
-      group.eligible_min   = plain_possible ? cycle : cycle + 2;
-      group.eligible_max   = slow_possible ? cycle + 2 : cycle + 1;
+      group.eligible_min   = plain_possible ? cycle : cycle + 1;
+      group.eligible_max   = cycle + 1;
+      group.seq            = group_seq++;
+      group.first_eligible = group.eligible_min;
+      group.shown          = 1'b0;
       group.sent           = 1'b0;
       group.landed         = 1'b0;
       group.result         = '0;
@@ -745,6 +774,7 @@ module tb_l1
       group.hold_until     = -1;
       group.targeted       = 1'b0;
       if (groups.size() == L1_MISS - 1) cover_full++;
+      if (order_watch && p.vpn == watch_place_vpn) watch_place_cycle = cycle;
 
       // a plain miss with nothing queued for its slice is presented at once
       if (plain_possible && !slow_possible) begin
@@ -767,6 +797,13 @@ module tb_l1
           end
           cover_fast++;
         end
+
+        // an older miss already queued for the slice goes first
+        if (blocked && l1_xbar_req_valid[group.slice] && l1_xbar_req[group.slice].vpn == p.vpn
+            && l1_xbar_req[group.slice].ctx == p.ctx) begin
+          fail($sformatf("plain miss presented ahead of a queued miss on slice %0d", group.slice));
+        end
+        if (blocked) cover_fast_blocked++;
       end
       groups.push_back(group);
     end
@@ -808,6 +845,53 @@ module tb_l1
   // ===========================================================================
   // Requests to the slices and the responder
   // ===========================================================================
+  // A miss is presented for the first time either in its placement cycle or
+  // from the port register, which took the oldest queued miss of the slice a
+  // cycle earlier. No older miss of the slice may be queued by then. The
+  // check runs after the landings and drains of the cycle are known.
+  typedef struct {
+    longint                seq;
+    logic [SLICE_ID_W-1:0] slice;
+    longint                bound;
+  } shown_t;
+  shown_t shown_q[$];
+
+  task automatic observe_presentations();
+    shown_q.delete();
+    for (int slice = 0; slice < N_SLICES; slice++) begin
+      int index;
+      if (!l1_xbar_req_valid[slice]) continue;
+      index = group_find(l1_xbar_req[slice].vpn, l1_xbar_req[slice].ctx);
+      if (index < 0 || !groups[index].awaiting || groups[index].shown) continue;
+      groups[index].shown = 1'b1;
+      shown_q.push_back('{
+          seq: groups[index].seq,
+          slice: SLICE_ID_W'(slice),
+          bound: (cycle == groups[index].first_eligible) ? cycle : cycle - 1
+      });
+    end
+  endtask
+
+  task automatic check_presentations();
+    foreach (shown_q[item]) begin
+      foreach (groups[index]) begin
+        if (groups[index].awaiting && groups[index].slice == shown_q[item].slice
+            && groups[index].seq < shown_q[item].seq
+            && groups[index].eligible_max <= shown_q[item].bound) begin
+          fail($sformatf(
+               "miss %0d presented on slice %0d ahead of the older miss %0d (vpn %h, queued %0d)",
+               shown_q[item].seq,
+               shown_q[item].slice,
+               groups[index].seq,
+               groups[index].vpn,
+               groups[index].eligible_max
+               ));
+        end
+      end
+      cover_presented++;
+    end
+  endtask
+
   task automatic observe_grants();
     for (int slice = 0; slice < N_SLICES; slice++) begin
       if (l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice]) begin
@@ -891,9 +975,12 @@ module tb_l1
         if (index < 0 || !groups[index].sent) fail("landing for an entry with no request");
         groups[index].sent = 1'b0;
         if (xbar_l1_land[entry].retry) begin
+          if (order_watch) retry_land_cycle = cycle;
           groups[index].awaiting     = 1'b1;
           groups[index].eligible_min = cycle + 1;
           groups[index].eligible_max = cycle + 1;
+          groups[index].shown        = 1'b0;
+          groups[index].first_eligible = cycle + 1;
           cover_land_retry++;
         end else begin
           groups[index].landed     = 1'b1;
@@ -955,7 +1042,11 @@ module tb_l1
       verdicts[tag] = FAULT_NONE;
       if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
       if (groups[index].waiters[tag] && tag_join_min[tag] > cycle) cover_slow_keep++;
-      if (groups[index].waiters[tag] && tag_join_min[tag] < cycle) begin
+      if (groups[index].waiters[tag] && tag_join_min[tag] == cycle
+          && tag_drain_from[tag] <= cycle) begin
+        cover_slow_drain_join++;
+      end
+      if (groups[index].waiters[tag] && tag_drain_from[tag] <= cycle) begin
         bit stays;
         stays = 1'b0;
         if (result.fault != FAULT_NONE) begin
@@ -978,11 +1069,9 @@ module tb_l1
         end
         if (stays) begin
           cover_stay++;
-        end else if (tag_join_max[tag] < cycle) begin
+        end else begin
           must[tag] = 1'b1;
           may[tag]  = 1'b1;
-        end else begin
-          may[tag] = 1'b1;
         end
       end
     end
@@ -1017,9 +1106,27 @@ module tb_l1
     if (groups[index].waiters == '0) begin
       groups.delete(index);
     end else begin
-      groups[index].awaiting     = 1'b1;
-      groups[index].eligible_min = cycle + 1;
-      groups[index].eligible_max = cycle + 1;
+      bit joined_now;
+
+      // A slow miss placed in the drain cycle goes ahead of an entry sent
+      // again for a request that joined in that cycle.
+      joined_now = 1'b0;
+      for (int tag = 0; tag < N_TAGS; tag++) begin
+        if (groups[index].waiters[tag] && tag_drain_from[tag] > cycle) joined_now = 1'b1;
+      end
+      groups[index].awaiting       = 1'b1;
+      groups[index].eligible_min   = cycle + 1;
+      groups[index].eligible_max   = cycle + 1;
+      groups[index].shown          = 1'b0;
+      groups[index].first_eligible = cycle + 1;
+      if (joined_now) begin
+        foreach (groups[other]) begin
+          if (groups[other].slice == groups[index].slice && groups[other].first_eligible == cycle
+              && groups[other].seq > groups[index].seq) begin
+            cover_requeue_slow++;
+          end
+        end
+      end
       cover_resend++;
     end
   endtask
@@ -1070,9 +1177,11 @@ module tb_l1
 
     groups[index].landed       = 1'b0;
     groups[index].awaiting     = 1'b1;
-    groups[index].eligible_min = release_cycle + 1;
-    groups[index].eligible_max = release_cycle + 1;
-    groups[index].hold_until   = hold;
+    groups[index].eligible_min   = release_cycle + 1;
+    groups[index].eligible_max   = release_cycle + 1;
+    groups[index].shown          = 1'b0;
+    groups[index].first_eligible = release_cycle + 1;
+    groups[index].hold_until     = hold;
   endtask
 
   // registered completion, one cycle after its drain
@@ -1117,8 +1226,9 @@ module tb_l1
         end
         tag_busy[tag] = 1'b0;
         if (budget_tag == tag) begin
-          if (cycle - budget_tag_cycle != 6) begin
-            fail($sformatf("idle L2 hit completed after %0d cycles", cycle - budget_tag_cycle));
+          budget_seen = int'(cycle - budget_tag_cycle);
+          if (budget_cycles > 0 && budget_seen != budget_cycles) begin
+            fail($sformatf("idle L2 hit completed after %0d cycles", budget_seen));
           end
           cover_budget++;
           budget_tag = -1;
@@ -1383,6 +1493,65 @@ module tb_l1
   endtask
 
   // ===========================================================================
+  // Retry order case
+  // ===========================================================================
+  // Two pages of one slice: the first is answered retry once, and the second
+  // is placed after the given number of idle cycles. The landing cycle and
+  // the placement cycle are measured, so that the case checks the order that
+  // the specification gives for exactly that distance.
+  task automatic retry_order_case(int page, int gap, bit retried_first);
+    directed_t             first;
+    directed_t             second;
+    logic      [VPN_W-1:0] first_vpn;
+    logic      [VPN_W-1:0] second_vpn;
+    int                    first_bulk;
+    longint                distance;
+    bit                    order_ok;
+    first_bulk = -1;
+    foreach (maps[index]) begin
+      if (maps[index].bulk && first_bulk < 0) first_bulk = index;
+    end
+    first      = request_to(first_bulk + page, 0, ACCESS_LOAD, PRIV_S);
+    second     = request_to(first_bulk + page + 1, 0, ACCESS_LOAD, PRIV_S);
+    first_vpn  = first.va[VPN_W+11:12];
+    second_vpn = second.va[VPN_W+11:12];
+    if (sst_slice_of(
+            first_vpn, model_normalize(first.ctx).vmid, N_SLICES
+        ) != sst_slice_of(
+            second_vpn, model_normalize(second.ctx).vmid, N_SLICES
+        )) begin
+      fail("retry order pages map to different slices");
+    end
+    set_quiet_slices();
+    retry_once        = 1'b1;
+    retry_once_vpn    = first_vpn;
+    retry_land_cycle  = -1;
+    watch_place_vpn   = second_vpn;
+    watch_place_cycle = -1;
+    order_watch       = 1'b1;
+    order_granted.delete();
+    directed_q.push_back(first);
+    repeat (gap) directed_q.push_back(idle_cycle());
+    directed_q.push_back(second);
+    wait_idle(200);
+    order_watch = 1'b0;
+    distance    = watch_place_cycle - retry_land_cycle;
+    if (retry_once || retry_land_cycle < 0 || watch_place_cycle < 0 || order_granted.size() != 3
+        || distance != (retried_first ? 1 : 0)) begin
+      fail($sformatf("retry order case %0d not reached (placed %0d after landing)", gap, distance));
+    end
+    if (retried_first) order_ok = order_granted[1] == first_vpn && order_granted[2] == second_vpn;
+    else order_ok = order_granted[1] == second_vpn && order_granted[2] == first_vpn;
+    if (!order_ok) begin
+      $display("DIRECTED l1_retry_keeps_place: FAIL, placed %0d after the landing, grants %h %h %h",
+               distance, order_granted[0], order_granted[1], order_granted[2]);
+      case_failures++;
+    end else begin
+      $display("DIRECTED l1_retry_keeps_place: ok, placed %0d after the landing", distance);
+    end
+  endtask
+
+  // ===========================================================================
   // Per-cycle model
   // ===========================================================================
   bit ready_before;
@@ -1401,11 +1570,13 @@ module tb_l1
       if (core_l1_req_valid && l1_core_req_ready && !ready_before) cover_reset_first++;
       check_response();
       evaluate_request();
+      observe_presentations();
       observe_grants();
       check_completion();
       observe_drain();
       observe_fence();
       observe_landings();
+      check_presentations();
       check_bounds();
       pending_q = pending_now;
       plan_next();
@@ -1832,6 +2003,10 @@ module tb_l1
     bulk_enable        = 1'b0;
     budget_tag         = -1;
     budget_arm         = 1'b0;
+    budget_cycles      = 6;
+    budget_seen        = -1;
+    retry_once         = 1'b0;
+    case_failures      = 0;
     order_watch        = 1'b0;
     ready_before       = 1'b0;
     core_l1_req_valid  = 1'b0;
@@ -2071,12 +2246,96 @@ module tb_l1
     rst_n = 1'b1;
     wait_idle(100);
 
+    // An L2 hit after an L1 hit that fails only its G-stage permission takes
+    // one cycle more than a plain miss, so 7 cycles with an idle slice.
+    set_quiet_slices();
+    directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+    budget_cycles = 0;
+    budget_seen   = -1;
+    budget_arm    = 1'b1;
+    directed_q.push_back(request_to(special_guest, 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    budget_cycles = 6;
+    if (budget_seen != 7) begin
+      $display("DIRECTED l1_slow_miss_idle_budget: FAIL, completed after %0d cycles, expected 7",
+               budget_seen);
+      case_failures++;
+    end else begin
+      $display("DIRECTED l1_slow_miss_idle_budget: ok");
+    end
+
+    // A miss answered retry keeps its place ahead of a later miss to its
+    // slice, except a new miss placed in the landing cycle, which goes first.
+    retry_order_case(0, 2, 1'b0);
+    retry_order_case(2, 3, 1'b1);
+
+    // A request that joins an entry in its drain cycle sends the entry again
+    // after a slow miss to the same slice placed in that cycle, which was
+    // accepted first. The gap between the two misses is swept, so that the
+    // drain meets the placement, and the order check above covers the rest.
+    begin
+      directed_t             slow;
+      logic      [VPN_W-1:0] slow_vpn;
+      int                    reached;
+      slow     = request_to(special_guest, 0, ACCESS_STORE, PRIV_S);
+      slow_vpn = slow.va[VPN_W+11:12];
+      set_quiet_slices();
+      directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
+      wait_idle(300);
+      reached = cover_requeue_slow;
+      for (int gap = 0; gap < 6; gap++) begin
+        directed_t             first;
+        logic      [VPN_W-1:0] first_vpn;
+        int                    page;
+        page = -1;
+        foreach (maps[index]) begin
+          directed_t candidate;
+          bit        cached;
+          candidate = request_to(index, 0, ACCESS_LOAD, PRIV_S);
+          cached    = 1'b0;
+          foreach (model_array[entry]) begin
+            if (entry_matches(
+                    model_array[entry],
+                    candidate.va[VPN_W+11:12],
+                    model_normalize(candidate.ctx)
+                )) begin
+              cached = 1'b1;
+            end
+          end
+          if (page < 0 && index != special_guest && !cached && sst_slice_of(
+                  candidate.va[VPN_W+11:12], model_normalize(candidate.ctx).vmid, N_SLICES
+              ) == sst_slice_of(
+                  slow_vpn, model_normalize(slow.ctx).vmid, N_SLICES
+              )) begin
+            page = index;
+          end
+        end
+        if (page < 0) break;
+        first     = request_to(page, 0, ACCESS_LOAD, PRIV_S);
+        first_vpn = first.va[VPN_W+11:12];
+        directed_q.push_back(first);
+        repeat (gap) directed_q.push_back(idle_cycle());
+        directed_q.push_back(slow);
+        directed_q.push_back(request_to(page, 0, ACCESS_LOAD, PRIV_S));
+        wait_idle(300);
+      end
+      if (cover_requeue_slow == reached) begin
+        $display("DIRECTED l1_drain_join_meets_slow_miss: FAIL, drain never met the placement");
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_drain_join_meets_slow_miss: ok");
+      end
+    end
+
     $display("hits %0d (longest run %0d), misses %0d, joins %0d, retries %0d, page faults %0d",
              cover_hit, cover_hit_run_max, cover_miss, cover_join, cover_retry, cover_fault_hit);
     $display("guest A/D faults %0d, miss path answers in a drain cycle %0d", cover_guest_ad,
              cover_slow_keep);
-    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d, fast path %0d",
-             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_fast);
+    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d (slow %0d)",
+             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_slow_drain_join);
+    $display("fast path %0d, held back %0d", cover_fast, cover_fast_blocked);
+    $display("first presentations checked for order %0d", cover_presented);
     $display("guest faults %0d, page faults %0d, walk faults %0d, slice retries %0d",
              cover_guest_cpl, cover_page_cpl, cover_result_fault, cover_land_retry);
     $display("fences %0d %0d %0d %0d %0d %0d %0d, removed %0d, fence on fill %0d",
@@ -2110,6 +2369,7 @@ module tb_l1
         || cover_keep_watched == 0 || cover_resend_after_retire == 0) begin
       fail("walk epoch cases not reached");
     end
+    if (case_failures > 0) fail($sformatf("%0d directed cases failed", case_failures));
     $display("RESULT: PASS l1");
     $finish;
   end
