@@ -22,6 +22,11 @@ module sst_tb_tests
   localparam sst_pa_t     TABLE_BYTES  = 56'h0000_0400_0000;
   localparam int unsigned DRAIN_CYCLES = 20000;
 
+  // L2 hit latency budget: idle plain miss, and the extra cycle of a miss
+  // sent from an L1 hit that failed G-stage permission or found D clear
+  localparam int L2_HIT_IDLE = 6;
+  localparam int SLOW_EXTRA  = 1;
+
   localparam bit [7:0] FLAGS_RO        = FLAG_V | FLAG_R | FLAG_A;
   localparam bit [7:0] FLAGS_COW       = FLAG_V | FLAG_R | FLAG_X | FLAG_A;
   localparam bit [7:0] FLAGS_D_CLEAR   = FLAG_V | FLAG_R | FLAG_W | FLAG_A;
@@ -78,7 +83,7 @@ module sst_tb_tests
 
   // L2 hit under any traffic: idle path, slice arbiter wait and L1 drain
   function automatic int l2_hit_bound();
-    return 6 + (2 * int'(N_CORES) - 1) + 3;
+    return L2_HIT_IDLE + (2 * int'(N_CORES) - 1) + 3;
   endfunction
 
   function automatic sst_word_t offset_in(sst_pt_mapping mapping);
@@ -691,16 +696,159 @@ module sst_tb_tests
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // L2 hit samples
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned     core;
+    int unsigned     port;
+    sst_lookup_req_t req;
+  } port_req_t;
+
+  // Idle crossbar: each request is drained before the next is sent
+  task automatic idle_samples(port_req_t probes[$], output int samples[$]);
+    env.latency_clear();
+    foreach (probes[p]) begin
+      env.push(probes[p].core, probes[p].port, probes[p].req);
+      drain(200);
+      tick(4);
+    end
+    samples = env.latency_holding;
+  endtask
+
+  function automatic void idle_check(string test, string label, int samples[$], int count, int required);
+    histogram({label, " latency, idle crossbar"}, samples);
+    $display("MEASURE make test: %s latency idle crossbar %0d samples, min %0d max %0d (required exactly %0d)", label,
+             samples.size(), min_of(samples), max_of(samples), required);
+    if (samples.size() != count)
+      env.error($sformatf("%s: %0d of %0d idle samples were L2 hits", test, samples.size(), count));
+    foreach (samples[i]) if (samples[i] != required) begin
+      env.error($sformatf("%s: idle L2 hit took %0d cycles, required %0d", test, samples[i], required));
+      break;
+    end
+  endfunction
+
+  // extra is the number of cycles the case may take beyond a plain miss
+  function automatic void contention_check(string test, string label, int holding[$], int general[$],
+                                           int general_ahead[$], longint excluded, int extra);
+    int bound;
+    int over;
+    bound = l2_hit_bound() + extra;
+    histogram({label, " latency under full contention, miss holding its credit"}, holding);
+    histogram({label, " latency under full contention, general"}, general);
+    $display("MEASURE make test: %s worst case under full contention, credit held %0d cycles (%0d samples, limit %0d)",
+             label, max_of(holding), holding.size(), bound);
+    $display("MEASURE make test: %s worst case under full contention, general %0d cycles (%0d samples, %0d excluded for memory reads)",
+             label, max_of(general), general.size(), excluded);
+    if (max_of(holding) > bound) env.error($sformatf("%s: a miss holding its credit exceeded %0d cycles", test, bound));
+
+    // The earlier-miss count is seen from the core and can only exceed the
+    // count at the slice, so a sample above this bound breaks the general one.
+    over = 0;
+    foreach (general[i]) if (general[i] > 40 * (general_ahead[i] + 1) + extra) over++;
+    $display("MEASURE make test: %s general case, %0d of %0d samples above 40 x (earlier misses + 1)%s", label, over,
+             general.size(), extra != 0 ? $sformatf(" + %0d", extra) : "");
+    if (over != 0) env.error($sformatf("%s: an L2 hit exceeded the general bound", test));
+  endfunction
+
+  // Samples of chosen ports, kept apart from the others (side 0 and 1),
+  // because the environment pools the latencies of every port
+  int     split_holding  [2][$];
+  int     split_general  [2][$];
+  int     split_ahead    [2][$];
+  longint split_excluded [2];
+
+  // Drains like drain() while following every request record. The scan runs
+  // after the cycle count has moved, so a record gone since the last rising
+  // edge completed in the previous cycle.
+  task automatic drain_split(bit chosen[N_PORTS], int unsigned limit);
+    sst_tb_request followed[$];
+    bit            seen[longint];
+    int unsigned   waited;
+    for (int side = 0; side < 2; side++) begin
+      split_holding[side].delete();
+      split_general[side].delete();
+      split_ahead[side].delete();
+      split_excluded[side] = 0;
+    end
+
+    waited = 0;
+    while (env.live_count() != 0 && waited < limit) begin
+      settle();
+      waited++;
+
+      // new records
+      for (int p = 0; p < N_PORTS; p++) begin
+        for (int t = 0; t < N_TAGS; t++) begin
+          sst_tb_request record;
+          record = env.outstanding[p][t];
+          if (record == null || seen.exists(record.serial)) continue;
+          seen[record.serial] = 1'b1;
+          followed.push_back(record);
+        end
+      end
+
+      // retired records, sorted as latency_sample() does
+      for (int i = followed.size() - 1; i >= 0; i--) begin
+        sst_tb_request record;
+        int unsigned   index;
+        int            side;
+        int            latency;
+        record = followed[i];
+        index  = env.port_index(record.core, record.port);
+        if (env.outstanding[index][record.req.tag] == record) continue;
+        followed.delete(i);
+        if (!record.missed) continue;
+        side    = chosen[index] ? 0 : 1;
+        latency = int'(env.cycle - 1 - record.accept_cycle);
+        if (env.axi.reads != record.reads_at_accept) split_excluded[side]++;
+        else if (record.ahead == 0) split_holding[side].push_back(latency);
+        else begin
+          split_general[side].push_back(latency);
+          split_ahead[side].push_back(int'(record.ahead));
+        end
+      end
+    end
+    if (env.live_count() != 0) begin
+      env.error($sformatf("%0d requests still without a final response after %0d cycles", env.live_count(), limit));
+      env.dump_outstanding();
+    end
+  endtask
+
+  function automatic bit same_samples(int pooled[$], int first[$], int second[$]);
+    int joined[$];
+    int sorted[$];
+    joined = first;
+    foreach (second[i]) joined.push_back(second[i]);
+    sorted = pooled;
+    joined.sort();
+    sorted.sort();
+    if (joined.size() != sorted.size()) return 1'b0;
+    foreach (sorted[i]) if (sorted[i] != joined[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The two sides together must give the environment's own samples. A
+  // memory read can fall in the cycle of a completion, where the two count
+  // it differently, so rounds with reads are not compared.
+  function automatic void split_check(string test);
+    if (env.latency_contaminated != 0 || split_excluded[0] != 0 || split_excluded[1] != 0) return;
+    if (!same_samples(env.latency_holding, split_holding[0], split_holding[1]) ||
+        !same_samples(env.latency_general, split_general[0], split_general[1]))
+      env.error($sformatf("%s: the samples split by port differ from the pooled ones (%0d and %0d against %0d)", test,
+                          split_holding[0].size() + split_general[0].size(),
+                          split_holding[1].size() + split_general[1].size(),
+                          env.latency_holding.size() + env.latency_general.size()));
+  endfunction
+
   task automatic test_measure_l2_hit();
     sst_pt_space   space;
     sst_pt_mapping pool[$];
+    port_req_t     probes[$];
     int            idle[$];
     int            pages;
-    int            over;
-    int            bound;
     longint        reads_before;
 
-    bound = l2_hit_bound();
     build_host_spaces(1, 4);
     space = host_spaces[0];
     env.axi.latency_min = 1;
@@ -715,25 +863,16 @@ module sst_tb_tests
     drain(20000);
 
     // Idle crossbar: one L2 hit at a time
-    env.latency_clear();
     reads_before = env.axi.reads;
     for (int p = 0; p < 24; p++) begin
-      int unsigned core;
-      core = 1 + p % (N_CORES - 1);
-      env.push(core, p % 2 ? PORT_INST : PORT_DATA, make_req(pool[p].va + 8, make_attr(p % 2 ? ACCESS_FETCH : ACCESS_LOAD,
-                                                              PRIV_S), space.ctx()));
-      drain(200);
-      tick(4);
+      port_req_t probe;
+      probe.core = 1 + p % (N_CORES - 1);
+      probe.port = p % 2 ? PORT_INST : PORT_DATA;
+      probe.req  = make_req(pool[p].va + 8, make_attr(p % 2 ? ACCESS_FETCH : ACCESS_LOAD, PRIV_S), space.ctx());
+      probes.push_back(probe);
     end
-    idle = env.latency_holding;
-    histogram("l2 hit latency, idle crossbar", idle);
-    $display("MEASURE make test: l2 hit latency idle crossbar %0d samples, min %0d max %0d (required exactly 6)",
-             idle.size(), min_of(idle), max_of(idle));
-    if (idle.size() != 24) env.error($sformatf("measure_l2_hit: %0d of 24 idle samples were L2 hits", idle.size()));
-    foreach (idle[i]) if (idle[i] != 6) begin
-      env.error($sformatf("measure_l2_hit: idle L2 hit took %0d cycles, required 6", idle[i]));
-      break;
-    end
+    idle_samples(probes, idle);
+    idle_check("measure_l2_hit", "l2 hit", idle, 24, L2_HIT_IDLE);
     if (env.axi.reads != reads_before) env.error("measure_l2_hit: idle L2 hits read memory");
 
     // Full contention: every port walks the pool in its own order
@@ -749,24 +888,177 @@ module sst_tb_tests
       end
     end
     drain(60000);
-    histogram("l2 hit latency under full contention, miss holding its credit", env.latency_holding);
-    histogram("l2 hit latency under full contention, general", env.latency_general);
-    $display("MEASURE make test: l2 hit worst case under full contention, credit held %0d cycles (%0d samples, limit %0d)",
-             max_of(env.latency_holding), env.latency_holding.size(), bound);
-    $display("MEASURE make test: l2 hit worst case under full contention, general %0d cycles (%0d samples, %0d excluded for memory reads)",
-             max_of(env.latency_general), env.latency_general.size(), env.latency_contaminated);
-    if (max_of(env.latency_holding) > bound)
-      env.error($sformatf("measure_l2_hit: a miss holding its credit exceeded %0d cycles", bound));
+    contention_check("measure_l2_hit", "l2 hit", env.latency_holding, env.latency_general, env.latency_general_ahead,
+                     env.latency_contaminated, 0);
+  endtask
 
-    // The earlier-miss count is seen from the core and can only exceed the
-    // count at the slice, so a sample above this bound breaks the general one.
-    over = 0;
-    foreach (env.latency_general[i]) begin
-      if (env.latency_general[i] > 40 * (env.latency_general_ahead[i] + 1)) over++;
+  // ---------------------------------------------------------------------------
+  // Slow L2 hits
+  // ---------------------------------------------------------------------------
+  // A store that finds its L1 entry with D clear, or that fails only the
+  // G-stage permission of its entry, is sent to the L2 as a miss. Here the L2
+  // holds a translation that permits the store, so the store completes
+  // translated after one cycle more than a plain miss.
+  typedef enum int {
+    SLOW_D_CLEAR,
+    SLOW_G_STAGE
+  } slow_kind_e;
+
+  localparam bit [7:0]    FLAGS_RWX_D_CLEAR = FLAG_V | FLAG_R | FLAG_W | FLAG_X | FLAG_A;
+  localparam bit [7:0]    FLAGS_G_NO_WRITE  = FLAG_V | FLAG_R | FLAG_X | FLAG_U | FLAG_A | FLAG_D;
+  localparam int unsigned SLOW_IDLE_PAGES   = 24;
+  localparam int unsigned SLOW_ROUND_PAGES  = 16;
+  localparam int unsigned SLOW_ROUNDS       = 4;
+
+  sst_pt_space slow_host;
+  sst_pt_space slow_guest;
+
+  function automatic sst_pt_space slow_space(slow_kind_e kind);
+    return kind == SLOW_D_CLEAR ? slow_host : slow_guest;
+  endfunction
+
+  function automatic int unsigned slow_holder(int unsigned page);
+    return 1 + page % (N_CORES - 1);
+  endfunction
+
+  function automatic sst_lookup_req_t slow_store(slow_kind_e kind, sst_pt_mapping page, int unsigned core);
+    return make_req(page.va + sst_word_t'(8 * core), make_attr(ACCESS_STORE, PRIV_S), slow_space(kind).ctx());
+  endfunction
+
+  function automatic sst_word_t slow_free_va(sst_pt_space space);
+    sst_word_t va;
+    repeat (64) begin
+      va = builder.random_va(space, LEVEL_4K);
+      if (builder.range_free(space, va, LEVEL_4K)) return va;
     end
-    $display("MEASURE make test: l2 hit general case, %0d of %0d samples above 40 x (earlier misses + 1)", over,
-             env.latency_general.size());
-    if (over != 0) env.error("measure_l2_hit: an L2 hit exceeded the general bound");
+    $fatal(1, "measure_l2_hit_slow: no free guest page found");
+    return va;
+  endfunction
+
+  // New pages whose entries in the holding L1s pass a load and send a store
+  // to the L2, which holds a translation that permits the store. Core 0
+  // data holds none of them. With spread set every other core holds every
+  // page, otherwise page p is held by slow_holder(p) alone.
+  task automatic slow_pages(slow_kind_e kind, int unsigned count, bit spread, output sst_pt_mapping pages[$]);
+    sst_pt_space space;
+    space = slow_space(kind);
+    pages.delete();
+    for (int p = 0; p < int'(count); p++) begin
+      sst_pt_mapping page;
+      if (kind == SLOW_D_CLEAR) page = builder.map_random(space, LEVEL_4K, FLAGS_RWX_D_CLEAR);
+      else page = builder.map_guest(space, slow_free_va(space), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, FLAGS_G_NO_WRITE, 1);
+      if (page == null) $fatal(1, "measure_l2_hit_slow: page %0d could not be mapped", p);
+      pages.push_back(page);
+    end
+
+    // The G-stage entries are filled with the L2 off, so that the L2 never
+    // holds the leaf without W.
+    if (kind == SLOW_G_STAGE) ctrl_set("L2_EN", 1'b0);
+    foreach (pages[p]) begin
+      for (int core = 1; core < int'(N_CORES); core++) begin
+        if (spread || core == int'(slow_holder(p)))
+          env.push(core, PORT_DATA, load_of(space, pages[p].va + sst_word_t'(8 * core)));
+      end
+    end
+    drain(20000);
+
+    // The hypervisor grants W with no fence, which leaves the L1 entries
+    // stale, and core 0 refills the L2. For D-clear pages the store of core
+    // 0 walks and sets D.
+    if (kind == SLOW_G_STAGE) begin
+      foreach (pages[p])
+        builder.set_flags(space.vm.g_space, sst_word_t'(pages[p].ppn) << PAGE_SHIFT, LEVEL_4K, FLAGS_URWX_AD);
+      ctrl_set("L2_EN", 1'b1);
+    end
+    foreach (pages[p])
+      env.push(0, PORT_DATA, kind == SLOW_D_CLEAR ? slow_store(kind, pages[p], 0) : load_of(space, pages[p].va));
+    drain(20000);
+  endtask
+
+  task automatic slow_measure(slow_kind_e kind);
+    string         label;
+    sst_pt_mapping pages[$];
+    port_req_t     probes[$];
+    int            idle[$];
+    bit            chosen[N_PORTS];
+    int            holding[$];
+    int            general[$];
+    int            general_ahead[$];
+    longint        excluded;
+    longint        reads_before;
+    int unsigned   stores;
+    label = kind == SLOW_D_CLEAR ? "l2 hit after an l1 hit with D clear"
+                                 : "l2 hit after an l1 hit failing only G-stage permission";
+
+    // Idle crossbar: one slow miss at a time
+    slow_pages(kind, SLOW_IDLE_PAGES, 1'b0, pages);
+    reads_before = env.axi.reads;
+    foreach (pages[p]) begin
+      port_req_t probe;
+      probe.core = slow_holder(p);
+      probe.port = PORT_DATA;
+      probe.req  = slow_store(kind, pages[p], probe.core);
+      probes.push_back(probe);
+    end
+    idle_samples(probes, idle);
+    idle_check("measure_l2_hit_slow", label, idle, SLOW_IDLE_PAGES, L2_HIT_IDLE + SLOW_EXTRA);
+    if (env.axi.reads != reads_before) env.error($sformatf("measure_l2_hit_slow: idle %s read memory", label));
+
+    // Full contention: the data ports store to every page of the round in
+    // their own order, and the instruction ports fetch the same pages as
+    // plain misses, whose samples are kept out.
+    foreach (chosen[p]) chosen[p] = 1'b0;
+    for (int core = 1; core < int'(N_CORES); core++) chosen[env.port_index(core, PORT_DATA)] = 1'b1;
+    stores   = 0;
+    excluded = 0;
+    for (int round = 0; round < int'(SLOW_ROUNDS); round++) begin
+      slow_pages(kind, SLOW_ROUND_PAGES, 1'b1, pages);
+      env.latency_clear();
+      for (int core = 0; core < int'(N_CORES); core++) begin
+        for (int port = 0; port < 2; port++) begin
+          sst_pt_mapping order[$];
+          if (core == 0 && port == PORT_DATA) continue;
+          order = pages;
+          order.shuffle();
+          foreach (order[p]) begin
+            if (port == PORT_DATA) begin
+              env.push(core, port, slow_store(kind, order[p], core));
+              stores++;
+            end else begin
+              env.push(core, port, make_req(order[p].va + sst_word_t'(4 * core), make_attr(ACCESS_FETCH, PRIV_S),
+                                            slow_space(kind).ctx()));
+            end
+          end
+        end
+      end
+      drain_split(chosen, 60000);
+      split_check("measure_l2_hit_slow");
+      foreach (split_holding[0][i]) holding.push_back(split_holding[0][i]);
+      foreach (split_general[0][i]) begin
+        general.push_back(split_general[0][i]);
+        general_ahead.push_back(split_ahead[0][i]);
+      end
+      excluded += split_excluded[0];
+    end
+    contention_check("measure_l2_hit_slow", label, holding, general, general_ahead, excluded, SLOW_EXTRA);
+    if (holding.size() + general.size() + excluded != stores)
+      env.error($sformatf("measure_l2_hit_slow: %0d of %0d stores to stale entries completed after a miss",
+                          holding.size() + general.size() + excluded, stores));
+    if (excluded != 0)
+      env.error($sformatf("measure_l2_hit_slow: %0d stores to stale entries read memory, the L2 did not answer them",
+                          excluded));
+  endtask
+
+  task automatic test_measure_l2_hit_slow();
+    sst_pt_vm vm;
+    header_load();
+    slow_host  = builder.new_host_space(MODE_SV39, ASID_W'(16'h0a51));
+    vm         = builder.new_vm(MODE_SV39, VMID_W'(14'h00a5));
+    slow_guest = builder.new_guest_space(vm, MODE_SV48, ASID_W'(16'h0a52));
+    env.axi.latency_min = 1;
+    env.axi.latency_max = 4;
+    slow_measure(SLOW_D_CLEAR);
+    slow_measure(SLOW_G_STAGE);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -870,6 +1162,7 @@ module sst_tb_tests
       "bare_to_sv39":         test_bare_to_sv39();
       "measure_l1_hit":       test_measure_l1_hit();
       "measure_l2_hit":       test_measure_l2_hit();
+      "measure_l2_hit_slow":  test_measure_l2_hit_slow();
       "fence_shootdown":      test_fence_shootdown();
       "regs_access":              test_regs_access();
       "regs_l2_disable":          test_regs_l2_disable();
