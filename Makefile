@@ -32,14 +32,18 @@ VERILATE_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-
 # minutes on such a coroutine at -O1 (12 MB in the top level, 4 MB in the
 # walker bench), so a file over 3 MB that holds a coroutine is compiled at -O0.
 # gcc refuses a precompiled header built at another level and then reads the
-# header named on its command line, so that header is written too.
-sim_make        = for header in $(1)/*__pch.h; do for kind in fast slow; do test -f $$header.$$kind \
+# header named on its command line, so that header is written too. The body
+# is one group, so that a caller's && stops it when Verilator fails.
+# With SIM_TIDY=1, which CI sets, a build's C++ and objects are deleted once
+# it is linked, because CI never rebuilds and they would take 4 GB.
+sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do test -f $$header.$$kind \
                   || echo "\#include \"$$(basename $$header)\"" > $$header.$$kind; done; done; \
                   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
                   $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
                   'OPT_FAST=$$(if $$(filter $$(SIM_O0_OBJS),$$@),-O0,$(3))' \
                   SIM_O0_OBJS="$$(cd $(1) && grep -l '^VlCoroutine' $$(find . -maxdepth 1 -name '*.cpp' -size +3M) /dev/null \
-                  | sed 's,^./,,; s,cpp$$,o,')" sim
+                  | sed 's,^./,,; s,cpp$$,o,')" sim \
+                  $(if $(SIM_TIDY),&& find $(1) -maxdepth 1 \( -name '*.cpp' -o -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete); }
 
 # C++ object cache, shared by every build below BUILD and by the mutant
 # copies, whose objects differ from the product's in a few files only
@@ -107,9 +111,14 @@ elab-%:
 # Unit tests
 # -----------------------------------------------------------------------------
 # Each testbench prints "RESULT: PASS <name>" as its last act and exits 0.
-# The crossbar bench holds four full crossbars, whose C++ takes three times
-# longer to compile at -O1 than its run takes at -O0.
-UNIT_OPT_xbar := -O0
+# A bench whose run takes seconds at -O0 is compiled at -O0, because -O1 adds
+# more compile time than it takes off the run (walk cache bench: 99 s of C++
+# and a 29 s run at -O0, 272 s and 2 s at -O1).
+UNIT_OPT_xbar       := -O0
+UNIT_OPT_epoch      := -O0
+UNIT_OPT_regs       := -O0
+UNIT_OPT_walk_cache := -O0
+UNIT_OPT_ring       := -O0
 
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
@@ -162,11 +171,28 @@ mutant-%:
 # -----------------------------------------------------------------------------
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
 
-# The top-level builds and the longest checks start first, so that the run
-# ends with short checks filling the free job slots.
-CI_FIRST := $(TOP_SIMS) elab-default elab-slices3 lint-verilator-default lint-verilator-slices3 \
-            elab-odd $(UNIT_CHECKS) $(TOP_RUNS_FIRST) $(MUTANT_CHECKS)
-CI_ORDER := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_CHECKS))
+# CI runs each top-level build and each unit test as one goal, whose recipe
+# goes on to the checks that wait for it, the longest first. Make starts a goal
+# whose prerequisite has just finished only on its next pass over the goal
+# list, and that pass stops at every goal it can start until a job slot is
+# free, so as goals of their own the top-level runs waited ten minutes behind
+# mutant rows. The top-level builds start first, so that the run ends with
+# short checks filling the free job slots.
+mutants_after = $(filter $(MUTANT_CHECKS),$(patsubst %:$(1),%,$(filter %:$(1),$(MUTANT_TESTS))))
+CI_UNITS     := l2 walker walk_cache regs epoch xbar $(filter-out l2 walker walk_cache regs epoch xbar,$(UNITS))
+CI_FIRST     := $(addprefix ci-top-,default slices3 odd small) elab-default elab-slices3 lint-verilator-default \
+                lint-verilator-slices3 elab-odd $(addprefix ci-unit-,$(CI_UNITS))
+CI_GROUPED   := $(TOP_RUNS) $(UNIT_CHECKS) $(foreach unit,$(UNITS),$(call mutants_after,unit-$(unit)))
+CI_ORDER     := $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_GROUPED),$(CI_CHECKS))
+
+# a sub-make without goals would run the default goal
+ci-top-%:
+	+$(MAKE) --no-print-directory $(BUILD)/top-$*/sim
+	$(if $(call top_runs_of,$*),+$(MAKE) --no-print-directory -k -o $(BUILD)/top-$*/sim $(call top_runs_of,$*))
+
+ci-unit-%:
+	+$(MAKE) --no-print-directory unit-$*
+	$(if $(call mutants_after,unit-$*),+$(MAKE) --no-print-directory -k -o unit-$* $(call mutants_after,unit-$*))
 
 print-checks:
 	@echo $(CI_CHECKS)
