@@ -712,8 +712,12 @@ Case                                                  Outcome
 ====================================================  ==========================================================
 two requests of one port to one 4 KiB page and        the second joins the first miss entry; each gets its own
 context                                               verdict
-request to a page whose miss entry has a landed       joins it; it completes in that drain or is sent again
-response not yet drained
+request to a page whose miss entry has a landed       joins it and completes in that drain, also when the
+response not yet drained                              drain is made in its own response cycle. It is sent
+                                                      again only when it needs an A or D update that the
+                                                      result lacks, when a shootdown drops the result, or
+                                                      when it hit in the L1 and is answered ``LOOKUP_MISS``
+                                                      in the drain cycle.
 fifth distinct page while four misses are pending     ``LOOKUP_RETRY``
 several misses of one L1 waiting for one slice        sent to the slice in allocation order; a miss answered
                                                       retry, or sent again after its drain, keeps its place,

@@ -16,9 +16,11 @@ module sst_l1_miss_queue
     /* verilator lint_on UNUSEDSIGNAL */
 
     // request cycle compare
-    input logic                 lookup_valid,
-    input logic     [VPN_W-1:0] lookup_vpn,
-    input sst_ctx_t             lookup_ctx,
+    input logic                  lookup_valid,
+    input logic      [TAG_W-1:0] lookup_tag,
+    input logic      [VPN_W-1:0] lookup_vpn,
+    input sst_ctx_t              lookup_ctx,
+    input sst_attr_t             lookup_attr,
 
     // response cycle request
     input  logic                       stage1_miss,
@@ -80,6 +82,8 @@ module sst_l1_miss_queue
   logic        [   L1_MISS-1:0] live;
   logic        [   L1_MISS-1:0] live_next;
   logic        [   L1_MISS-1:0] queued;
+  logic        [   L1_MISS-1:0] queued_q;
+  logic        [   L1_MISS-1:0] queued_next;
   logic        [   L1_MISS-1:0] landed;
 
   always_comb begin
@@ -183,6 +187,10 @@ module sst_l1_miss_queue
   // Placement of the plain miss
   // ---------------------------------------------------------------------------
   logic [  L1_MISS-1:0] stage1_match;
+  logic [  L1_MISS-1:0] stage1_match_q;
+  logic [  L1_MISS-1:0] next_match;
+  logic [  L1_MISS-1:0] next_stage2_join;
+  logic [  L1_MISS-1:0] next_stage2_dest;
   logic                 next_matched;
   logic                 next_stage2_allocates;
   logic [  L1_MISS-1:0] next_free;
@@ -219,17 +227,30 @@ module sst_l1_miss_queue
   assign next_free_spare = next_free & ~lowest_of(next_free);
   assign next_has_free = next_stage2_allocates ? (|next_free_spare) : (|next_free);
 
+  // The match vector itself is registered too, because a drain in the
+  // response cycle completes a plain miss that joins the drained entry.
+  assign next_stage2_join = live_next & stage1_match;
+  assign next_stage2_dest = (|next_stage2_join) ? next_stage2_join : lowest_of(next_free);
+  assign next_match = (live_next & (match0
+                                    | (same_stage1 ? stage1_dest : '0)
+                                    | (same_stage2 ? stage2_dest : '0)))
+                    | ((same_stage1 && stage1_slow) ? next_stage2_dest : '0);
+
   // The entry numbers that the new misses present are taken from the same
   // free entries a cycle ahead, so that the request payload leaves flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1_matched_q     <= 1'b0;
+      stage1_match_q       <= '0;
       stage1_has_free_q    <= 1'b1;
       stage2_allocates_q   <= 1'b0;
       stage1_next_index_q  <= '0;
       stage2_alloc_index_q <= '0;
     end else begin
-      if (lookup_valid) stage1_matched_q <= next_matched;
+      if (lookup_valid) begin
+        stage1_matched_q <= next_matched;
+        stage1_match_q   <= next_match;
+      end
       stage1_has_free_q    <= next_has_free;
       stage2_allocates_q   <= next_stage2_allocates;
       stage1_next_index_q  <= index_of(highest_of(next_free));
@@ -291,6 +312,7 @@ module sst_l1_miss_queue
   logic [  L1_MISS-1:0]               port_oldest        [N_SLICES];
   logic [MISS_ID_W-1:0]               port_oldest_index  [N_SLICES];
   logic [  L1_MISS-1:0][N_SLICES-1:0] entry_slice;
+  logic [  L1_MISS-1:0][N_SLICES-1:0] entry_send_slice;
   logic [  L1_MISS-1:0]               entry_oldest;
   logic [  L1_MISS-1:0]               entry_present;
   logic [  L1_MISS-1:0]               entry_presented;
@@ -310,7 +332,7 @@ module sst_l1_miss_queue
 
       // oldest queued entry of this slice
       for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
-        port_candidates[slice][entry] = queued[entry] && slice_q[entry] == SLICE_ID_W'(slice);
+        port_candidates[slice][entry] = queued_q[entry] && slice_q[entry] == SLICE_ID_W'(slice);
       end
       for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
         port_oldest[slice][entry] = port_candidates[slice][entry]
@@ -366,7 +388,10 @@ module sst_l1_miss_queue
       entry_presented[entry] = entry_present[entry] || (stage2_alloc[entry] && (|port_slow))
                             || (stage1_next_free[entry] && (|port_fast));
       entry_ready[entry] = |(entry_slice[entry] & xbar_l1_req_ready);
-      entry_granted[entry] = entry_presented[entry] && entry_ready[entry];
+
+      // ready comes last, because the walk epoch fans the grant out widely
+      entry_send_slice[entry] = entry_presented[entry] ? entry_slice[entry] : '0;
+      entry_granted[entry] = |(entry_send_slice[entry] & xbar_l1_req_ready);
       entry_load_now[entry] = entry_oldest[entry] && !(|(entry_slice[entry] & port_valid_q));
     end
   end
@@ -422,9 +447,11 @@ module sst_l1_miss_queue
   assign drain_index   = index_of(drain_grant);
   assign drain_result  = land_q[drain_index];
   assign drain_ctx     = ctx_q[drain_index];
-  // A slow miss placed in the drain cycle is drained with the others, so that
-  // it is never sent again behind a new miss of the same cycle.
-  assign drain_waiters = waiters_q[drain_index] | (stage2_join[drain_index] ? stage2_tag_bit : '0);
+  // A slow miss placed in the drain cycle and a plain miss joining in it are
+  // drained with the others, so that neither is sent to the slice again.
+  assign drain_waiters = waiters_q[drain_index]
+                       | (stage2_join[drain_index] ? stage2_tag_bit : '0)
+                       | ((stage1_miss && stage1_match_q[drain_index]) ? stage1_tag_bit : '0);
 
   // same context with the G stage taken out, for the VS-only verdict
   always_comb begin
@@ -508,7 +535,8 @@ module sst_l1_miss_queue
   end
 
   // A waiter that still needs A or D is sent again with its own attributes.
-  // Otherwise a request that joined during the drain goes out with its own.
+  // Otherwise only a slow miss answered in the drain cycle keeps the entry,
+  // and it goes out with its own.
   always_comb begin
     drain_resend_tag  = drain_stay & ~(drain_stay - 1'b1);
     drain_resend_attr = '0;
@@ -611,7 +639,6 @@ module sst_l1_miss_queue
       joined[entry] = (stage1_dest[entry] ? stage1_tag_bit : '0)
                     | (stage2_dest[entry] ? stage2_tag_bit : '0);
       remaining[entry] = (drain_waiters & ~drain_complete)
-                       | (stage1_dest[entry] ? stage1_tag_bit : '0)
                        | ((stage1_slow && stage1_match[entry]) ? stage1_tag_bit : '0);
     end
   end
@@ -660,6 +687,11 @@ module sst_l1_miss_queue
       else state_granted[entry] = state_stall[entry];
 
       state_next[entry] = entry_ready[entry] ? state_granted[entry] : state_stall[entry];
+
+      // The queued state is also held one-hot, because the slice ports decode
+      // it on the way to the request valid.
+      queued_next[entry] = entry_ready[entry] ? (state_granted[entry] == MISS_QUEUED)
+                                              : (state_stall[entry] == MISS_QUEUED);
       live_next[entry]  = (state_stall[entry] != MISS_IDLE);
     end
   end
@@ -671,6 +703,7 @@ module sst_l1_miss_queue
         waiters_q[entry] <= '0;
         older_q[entry]   <= '0;
       end
+      queued_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < L1_MISS; entry++) begin
 
@@ -683,8 +716,9 @@ module sst_l1_miss_queue
           waiters_q[entry] <= waiters_q[entry] | joined[entry];
         end
 
-        state_q[entry] <= state_next[entry];
-        older_q[entry] <= older_next[entry];
+        state_q[entry]  <= state_next[entry];
+        queued_q[entry] <= queued_next[entry];
+        older_q[entry]  <= older_next[entry];
       end
     end
   end
@@ -715,9 +749,9 @@ module sst_l1_miss_queue
       end
     end
 
-    // A slow miss writes its attributes a cycle before it is placed, because a
-    // drain in its placement cycle already checks it.
-    if ((|stage1_dest) || stage1_slow) tag_attr_q[stage1_tag] <= stage1_attr;
+    // Every request writes its attributes in its lookup cycle, because a drain
+    // in the cycle in which it joins already checks it. Its tag is free then.
+    if (lookup_valid) tag_attr_q[lookup_tag] <= lookup_attr;
   end
 
 endmodule

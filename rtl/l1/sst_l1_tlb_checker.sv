@@ -38,12 +38,18 @@ module sst_l1_tlb_checker
     input logic            [ MISS_ID_W-1:0] stage2_alloc_index,
     input logic            [   L1_MISS-1:0] stage1_alloc,
     input logic            [   L1_MISS-1:0] stage1_match,
+    input logic            [   L1_MISS-1:0] predicted_match,
+    input logic            [     TAG_W-1:0] stage1_tag,
+    input sst_attr_t                        stage1_attr,
+    input sst_attr_t                        tag_attr          [ N_TAGS],
     input logic                             stage1_matched,
     input logic                             stage1_has_free,
     input logic                             stage2_valid,
     input logic            [   L1_MISS-1:0] stage2_dest,
     input logic            [  N_SLICES-1:0] port_valid,
     input logic            [   L1_MISS-1:0] entry_present,
+    input logic            [   L1_MISS-1:0] entry_queued,
+    input logic            [   L1_MISS-1:0] entry_queued_state,
     input logic            [   L1_MISS-1:0] holder_send,
     input logic            [   L1_MISS-1:0] holder_wait,
     input logic                             drain_valid,
@@ -106,6 +112,23 @@ module sst_l1_tlb_checker
   assert property (
     @(posedge clk) disable iff (!rst_n)
     stage1_valid |-> stage1_matched == (|stage1_match));
+
+  // the drain takes the joining entry from the vector predicted a cycle ahead
+  a_match_predicted :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stage1_valid |-> predicted_match == stage1_match);
+
+  // one-hot copy of the queued state read by the slice ports
+  a_queued_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_queued == entry_queued_state);
+
+  // the tag table is written in the lookup cycle, so a drain in the response
+  // cycle checks a joining request with its own attributes
+  a_stage1_tag_attributes :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stage1_valid |-> tag_attr[stage1_tag] == stage1_attr);
 
   // entries left for the plain miss after the slow miss is placed
   logic [L1_MISS-1:0] stage1_free;
@@ -299,12 +322,18 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .stage2_alloc_index(u_miss_queue.stage2_alloc_index_q),
     .stage1_alloc      (u_miss_queue.stage1_alloc),
     .stage1_match      (u_miss_queue.stage1_match),
+    .predicted_match   (u_miss_queue.stage1_match_q),
+    .stage1_tag        (stage1_tag_q),
+    .stage1_attr       (stage1_attr_q),
+    .tag_attr          (u_miss_queue.tag_attr_q),
     .stage1_matched    (u_miss_queue.stage1_matched_q),
     .stage1_has_free   (u_miss_queue.stage1_has_free_q),
     .stage2_valid      (u_miss_queue.stage2_valid_q),
     .stage2_dest       (u_miss_queue.stage2_dest),
     .port_valid        (u_miss_queue.port_valid_q),
     .entry_present     (u_miss_queue.entry_present),
+    .entry_queued      (u_miss_queue.queued_q),
+    .entry_queued_state(u_miss_queue.queued),
     .holder_send       (u_miss_queue.holder_send),
     .holder_wait       (u_miss_queue.holder_wait),
     .drain_valid       (u_miss_queue.drain_valid),

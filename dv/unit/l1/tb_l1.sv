@@ -131,10 +131,12 @@ module tb_l1
   } pending_t;
 
   typedef struct {
-    bit              idle;
-    logic [VA_W-1:0] va;
-    sst_attr_t       attr;
-    sst_ctx_t        ctx;
+    bit               idle;
+    logic [ VA_W-1:0] va;
+    sst_attr_t        attr;
+    sst_ctx_t         ctx;
+    bit               pin;
+    logic [TAG_W-1:0] tag;
   } directed_t;
 
   typedef struct {
@@ -172,7 +174,6 @@ module tb_l1
   sst_attr_t tag_attr[N_TAGS];
   longint tag_join_min[N_TAGS];
   longint tag_join_max[N_TAGS];
-  longint tag_drain_from[N_TAGS];
   longint tag_cycle[N_TAGS];
 
   pending_t pending_q;
@@ -241,6 +242,8 @@ module tb_l1
   int cover_guest_ad;
   int cover_slow_keep;
   int cover_slow_drain_join;
+  int cover_plain_drain_join;
+  sst_fault_e plain_join_verdict;
   int cover_fast_blocked;
   int cover_presented;
   int cover_requeue_slow;
@@ -740,12 +743,11 @@ module tb_l1
     if (slow_possible) cover_slow++;
     tag_attr[p.tag]     = p.attr;
     tag_cycle[p.tag]    = p.cycle;
+
+    // A plain miss joins in its response cycle and a slow miss a cycle later.
+    // Either is drained with the others from its join cycle on.
     tag_join_min[p.tag] = plain_possible ? cycle : cycle + 1;
     tag_join_max[p.tag] = slow_possible ? cycle + 1 : cycle;
-
-    // A plain miss misses the drain of its response cycle. A slow miss joins
-    // a cycle later and is drained with the others from that cycle on.
-    tag_drain_from[p.tag] = cycle + 1;
     if (group_index >= 0) begin
       groups[group_index].waiters[p.tag] = 1'b1;
       cover_join++;
@@ -1043,10 +1045,13 @@ module tb_l1
       if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
       if (groups[index].waiters[tag] && tag_join_min[tag] > cycle) cover_slow_keep++;
       if (groups[index].waiters[tag] && tag_join_min[tag] == cycle
-          && tag_drain_from[tag] <= cycle) begin
+          && tag_join_min[tag] > tag_cycle[tag] + 1) begin
         cover_slow_drain_join++;
       end
-      if (groups[index].waiters[tag] && tag_drain_from[tag] <= cycle) begin
+
+      // Where the model cannot tell the plain path from the slow one, the
+      // drain of the plain join cycle may complete the request or keep it.
+      if (groups[index].waiters[tag] && tag_join_min[tag] <= cycle) begin
         bit stays;
         stays = 1'b0;
         if (result.fault != FAULT_NONE) begin
@@ -1070,7 +1075,7 @@ module tb_l1
         if (stays) begin
           cover_stay++;
         end else begin
-          must[tag] = 1'b1;
+          must[tag] = (tag_join_max[tag] <= cycle);
           may[tag]  = 1'b1;
         end
       end
@@ -1078,6 +1083,16 @@ module tb_l1
     // The drain picks among the tags that may complete, and the completion
     // port must then present exactly that choice in the next cycle.
     actual = dut.u_miss_queue.drain_cpl_valid ? dut.u_miss_queue.drain_cpl.tags : '0;
+    for (int tag = 0; tag < N_TAGS; tag++) begin
+      if (must[tag] && tag_join_max[tag] == cycle && tag_join_max[tag] == tag_cycle[tag] + 1) begin
+        if (!actual[tag]) begin
+          fail($sformatf("plain miss of tag %0d joined in the drain cycle and was not completed",
+                         tag));
+        end
+        plain_join_verdict = verdicts[tag];
+        cover_plain_drain_join++;
+      end
+    end
     if ((actual & ~may) != '0 || (must & ~actual) != '0) begin
       fail($sformatf("completion tags %h, expected %h (may %h)", actual, must, may));
     end
@@ -1106,25 +1121,17 @@ module tb_l1
     if (groups[index].waiters == '0) begin
       groups.delete(index);
     end else begin
-      bit joined_now;
-
-      // A slow miss placed in the drain cycle goes ahead of an entry sent
-      // again for a request that joined in that cycle.
-      joined_now = 1'b0;
-      for (int tag = 0; tag < N_TAGS; tag++) begin
-        if (groups[index].waiters[tag] && tag_drain_from[tag] > cycle) joined_now = 1'b1;
-      end
+      // A new miss placed in the drain cycle goes ahead of the entry sent
+      // again, and the order check counts it.
       groups[index].awaiting       = 1'b1;
       groups[index].eligible_min   = cycle + 1;
       groups[index].eligible_max   = cycle + 1;
       groups[index].shown          = 1'b0;
       groups[index].first_eligible = cycle + 1;
-      if (joined_now) begin
-        foreach (groups[other]) begin
-          if (groups[other].slice == groups[index].slice && groups[other].first_eligible == cycle
-              && groups[other].seq > groups[index].seq) begin
-            cover_requeue_slow++;
-          end
+      foreach (groups[other]) begin
+        if (groups[other].slice == groups[index].slice && groups[other].first_eligible == cycle
+            && groups[other].seq > groups[index].seq) begin
+          cover_requeue_slow++;
         end
       end
       cover_resend++;
@@ -1394,7 +1401,7 @@ module tb_l1
       item = directed_q[0];
       if (item.idle) begin
         void'(directed_q.pop_front());
-      end else if (free_tag() >= 0) begin
+      end else if (item.pin ? !tag_busy[item.tag] : free_tag() >= 0) begin
         void'(directed_q.pop_front());
         have = 1'b1;
       end
@@ -1402,7 +1409,7 @@ module tb_l1
       item = random_request();
       have = 1'b1;
     end
-    tag = free_tag();
+    tag = (have && item.pin) ? int'(item.tag) : free_tag();
     if (have && tag >= 0) begin
       next_req_valid = 1'b1;
       next_req.tag   = TAG_W'(tag);
@@ -1612,6 +1619,14 @@ module tb_l1
     return item;
   endfunction
 
+  function automatic directed_t with_tag(directed_t item, int tag);
+    directed_t pinned;
+    pinned     = item;
+    pinned.pin = 1'b1;
+    pinned.tag = TAG_W'(tag);
+    return pinned;
+  endfunction
+
   function automatic directed_t idle_cycle();
     directed_t item;
     item      = '{default: '0};
@@ -1713,6 +1728,8 @@ module tb_l1
   int special_final_guest;
   int special_split;
   int special_global;
+  int special_join;
+  int special_stay;
 
   task automatic build_world();
     int count;
@@ -1780,6 +1797,25 @@ module tb_l1
     maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
     maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 0, u: 1, g: 0, a: 1, d: 1};
     special_split = maps.size() - 1;
+
+    // a supervisor page for the drain-cycle join, and one with A clear on the
+    // slice of the G-stage fault page, so that a drain there sends again
+    add_mapping(2, 'h3a, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 1, d: 1};
+    special_join = maps.size() - 1;
+    special_stay = -1;
+    for (longint raw = 'h50; raw < 'h60; raw++) begin
+      if (special_stay < 0 && sst_slice_of(
+              vpn_in(2, raw), model_normalize(contexts[2]).vmid, N_SLICES
+          ) == sst_slice_of(
+              maps[special_guest].base, model_normalize(contexts[3]).vmid, N_SLICES
+          )) begin
+        add_mapping(2, raw, LEVEL_4K, 0, 0, 1, 1'b0);
+        special_stay = maps.size() - 1;
+      end
+    end
+    if (special_stay < 0) fail("no page on the slice of the G-stage fault page");
+    maps[special_stay].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 0, d: 0};
 
     // bulk pages to force replacement
     for (int index = 0; index < BULK_PAGES; index++) begin
@@ -2040,6 +2076,37 @@ module tb_l1
     wait_idle(100);
     if (cover_budget == 0) fail("idle L2 hit budget not measured");
 
+    // A plain miss that joins an entry in its drain cycle completes in that
+    // drain with its own verdict. The first request is permitted and the
+    // joiner, from user mode on a supervisor page, takes a page fault. The
+    // joiner's tag last served a permitted miss, so that a verdict taken from
+    // the tag table shows. The gap is swept so that the joiner's response
+    // meets the drain.
+    begin
+      int reached;
+      reached = cover_plain_drain_join;
+      for (int gap = 0; gap < 7; gap++) begin
+        flush_host();
+        directed_q.push_back(with_tag(request_to(special_join, 0, ACCESS_LOAD, PRIV_S), 5));
+        wait_idle(300);
+        flush_host();
+        directed_q.push_back(with_tag(request_to(special_join, 0, ACCESS_LOAD, PRIV_S), 6));
+        repeat (gap) directed_q.push_back(idle_cycle());
+        directed_q.push_back(with_tag(request_to(special_join, 0, ACCESS_LOAD, PRIV_U), 5));
+        wait_idle(300);
+      end
+      if (cover_plain_drain_join == reached) begin
+        $display("DIRECTED l1_plain_join_in_drain: FAIL, no join in a drain cycle");
+        case_failures++;
+      end else if (plain_join_verdict != FAULT_PAGE) begin
+        $display("DIRECTED l1_plain_join_in_drain: FAIL, joiner completed with %s",
+                 plain_join_verdict.name());
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_plain_join_in_drain: ok");
+      end
+    end
+
     // hit every cycle
     for (int count = 0; count < 30; count++)
     directed_q.push_back(request_to(0, 0, ACCESS_LOAD, PRIV_S));
@@ -2270,61 +2337,34 @@ module tb_l1
     retry_order_case(0, 2, 1'b0);
     retry_order_case(2, 3, 1'b1);
 
-    // A request that joins an entry in its drain cycle sends the entry again
-    // after a slow miss to the same slice placed in that cycle, which was
-    // accepted first. The gap between the two misses is swept, so that the
-    // drain meets the placement, and the order check above covers the rest.
+    // An entry sent again after its drain goes after a slow miss to the same
+    // slice placed in that cycle, which was accepted first. The first request
+    // is denied, so its walk leaves A clear, and the joiner is permitted and
+    // needs A. The gap between the two misses is swept, so that the drain
+    // meets the placement, and the order check above covers the rest.
     begin
-      directed_t             slow;
-      logic      [VPN_W-1:0] slow_vpn;
-      int                    reached;
-      slow     = request_to(special_guest, 0, ACCESS_STORE, PRIV_S);
-      slow_vpn = slow.va[VPN_W+11:12];
+      directed_t slow;
+      int        reached;
+      slow = request_to(special_guest, 0, ACCESS_STORE, PRIV_S);
       set_quiet_slices();
-      directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
-      wait_idle(300);
-      reached = cover_requeue_slow;
+      cfg.hw_ad_enable = 1'b1;
+      reached          = cover_requeue_slow;
       for (int gap = 0; gap < 6; gap++) begin
-        directed_t             first;
-        logic      [VPN_W-1:0] first_vpn;
-        int                    page;
-        page = -1;
-        foreach (maps[index]) begin
-          directed_t candidate;
-          bit        cached;
-          candidate = request_to(index, 0, ACCESS_LOAD, PRIV_S);
-          cached    = 1'b0;
-          foreach (model_array[entry]) begin
-            if (entry_matches(
-                    model_array[entry],
-                    candidate.va[VPN_W+11:12],
-                    model_normalize(candidate.ctx)
-                )) begin
-              cached = 1'b1;
-            end
-          end
-          if (page < 0 && index != special_guest && !cached && sst_slice_of(
-                  candidate.va[VPN_W+11:12], model_normalize(candidate.ctx).vmid, N_SLICES
-              ) == sst_slice_of(
-                  slow_vpn, model_normalize(slow.ctx).vmid, N_SLICES
-              )) begin
-            page = index;
-          end
-        end
-        if (page < 0) break;
-        first     = request_to(page, 0, ACCESS_LOAD, PRIV_S);
-        first_vpn = first.va[VPN_W+11:12];
-        directed_q.push_back(first);
+        maps[special_stay].s1_perm.a = 1'b0;
+        flush_host();
+        directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
+        wait_idle(300);
+        directed_q.push_back(request_to(special_stay, 0, ACCESS_LOAD, PRIV_U));
         repeat (gap) directed_q.push_back(idle_cycle());
         directed_q.push_back(slow);
-        directed_q.push_back(request_to(page, 0, ACCESS_LOAD, PRIV_S));
+        directed_q.push_back(request_to(special_stay, 0, ACCESS_LOAD, PRIV_S));
         wait_idle(300);
       end
       if (cover_requeue_slow == reached) begin
-        $display("DIRECTED l1_drain_join_meets_slow_miss: FAIL, drain never met the placement");
+        $display("DIRECTED l1_drain_resend_meets_slow_miss: FAIL, drain never met the placement");
         case_failures++;
       end else begin
-        $display("DIRECTED l1_drain_join_meets_slow_miss: ok");
+        $display("DIRECTED l1_drain_resend_meets_slow_miss: ok");
       end
     end
 
@@ -2332,8 +2372,9 @@ module tb_l1
              cover_hit, cover_hit_run_max, cover_miss, cover_join, cover_retry, cover_fault_hit);
     $display("guest A/D faults %0d, miss path answers in a drain cycle %0d", cover_guest_ad,
              cover_slow_keep);
-    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d (slow %0d)",
-             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_slow_drain_join);
+    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d (slow %0d, plain %0d)",
+             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_slow_drain_join,
+             cover_plain_drain_join);
     $display("fast path %0d, held back %0d", cover_fast, cover_fast_blocked);
     $display("first presentations checked for order %0d", cover_presented);
     $display("guest faults %0d, page faults %0d, walk faults %0d, slice retries %0d",
