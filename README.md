@@ -118,13 +118,14 @@ make ci
 
 `.ci/run` installs what is missing (ccache among it), runs `make ci` with one
 job per core and prints the tally. CI runs Verilator and slang lint and Yosys
-elaboration of four builds, the 11 unit tests, 99 top-level runs on four
-builds and the 30 mutant rows, 152 checks. On this 8-core machine `.ci/run`
-on a clean clone took 991 s (151 passed, the one known failure listed) while
-a synthesis run shared the machine.
-The top-level testbenches are compiled at `-O1`, except their large
-coroutine files at `-O0`, and the four top-level builds start first with four
-compile jobs each. Other targets:
+elaboration of four builds, the 11 unit tests, 101 top-level runs on four
+builds and the 31 mutant rows, 155 checks. On this 8-core machine `.ci/run`
+on a clean clone took 892 s of wall time and 7,028 s of CPU time (154
+passed, the one known failure listed). The top-level builds skip
+Verilator's gate optimization, which halves Verilator's own run and leaves
+every test log the same. Their C++ is compiled at `-O1`, except large
+coroutine files and the slices3 build at `-O0`. Each build and each unit
+test starts its own checks, longest first, as soon as it is ready. Other targets:
 
 | Target         | What it runs                                                        |
 |----------------|---------------------------------------------------------------------|
@@ -147,20 +148,23 @@ unless stated. The L2-hit bound of the odd build is 6 + (2 x 10 - 1) + 3 =
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 63,034 hits; every hitting port accepted a lookup in at least 1,999 of 2,000 cycles (slices3 and odd alike) | `top-default-measure_l1_hit` |
+| L1 hit latency | 1 cycle, every cycle | 1 cycle on all 63,056 hits; every hitting port accepted a lookup in at least 1,999 of 2,000 cycles (slices3 and odd alike) | `top-default-measure_l1_hit` |
 | L1 hits during shootdowns | one per cycle | at least 1,998 hits on every port in 2,000 cycles while 637 fences were acknowledged | `top-default-ring_hit_every_cycle_fences` |
 | L2 hit, idle crossbar | exactly 6 cycles | 6 cycles in 24 of 24 samples (default and 3 slices) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 33 (default, 4,510 samples; 3 slices, 3,921 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 125 (default), 126 (3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
-| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 21 (7,030 samples, 223 fences) | `top-default-ring_l2_hit_during_fences` |
+| L2 hit under full contention, miss holding its credit | at most 40 cycles | worst 35 (default, 4,470 samples), 34 (3 slices, 3,897 samples) | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit under full contention, general case | at most 40 x (n + 1) cycles | worst 127 (default), 126 (3 slices); no sample above the bound | `top-default-measure_l2_hit`, `top-slices3-measure_l2_hit` |
+| L2 hit after an L1 hit with D clear (store) or failing only its G-stage permission, idle crossbar | exactly 7 cycles | 7 in 24 of 24 samples of each kind (default and 3 slices) | `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow` |
+| Same, under full contention, miss holding its credit | at most 41 cycles | D clear: worst 34 (default), 35 (3 slices); G stage: worst 35 (default), 36 (3 slices) | `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow` |
+| Same, general case | at most 40 x (n + 1) + 1 cycles | worst 124 (default), 125 (3 slices); no sample above the bound | `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow` |
+| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 21 (7,022 samples, 209 fences) | `top-default-ring_l2_hit_during_fences` |
 | Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 54 (10 cores, 2 slices: 25) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
 | By-ASID shootdown, same case | at most 300 cycles from the request | worst 180 (10 cores, 2 slices: 152) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
 | Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 15 | `top-default-ring_axi_stall_fence` |
 | Address shootdown, ring alone with slices and pool done 3 cycles after the visit | at most 64 cycles | worst 56 | `unit-ring` |
-| Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.04 warm, 17.42 with the walk caches disabled | `top-default-measure_walk_reads` |
-| Murphi message model | no error, no deadlock | 5,495,242 states, no error (models unchanged, not re-run since) | `make model` |
-| Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error (models unchanged, not re-run since) | `make model` |
+| Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.03 warm, 17.42 with the walk caches disabled | `top-default-measure_walk_reads` |
+| Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
+| Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error | `make model` |
 
 The figures of `top-slices3` and `top-odd` other than those named were run
 by hand with the same simulator arguments as their make targets.
@@ -180,26 +184,30 @@ period. Slack is in ps and area in um2.
 |------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
 | regs | 7058 | 1098.5 | 0 | 887.3 | 1774.7 | 602.7 | - | -1.3 fast | `synth-regs` |
 | ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
-| axi | 1911 | 291.7 | 0 | 1040.1 | 1984.3 | 550.7 | - | 3.6 fast | `synth-axi` |
+| axi | 6761 | 1062.0 | 0 | 1040.0 | 1896.0 | 499.6 | - | 9.7 fast | `synth-axi` |
 | xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
-| l1 | 68693 | 9572.1 | 0 | 270.6 | 512.9 | 322.0 | 629.2 | 36.5 fast | `synth-l1` |
-| pool | 187875 | 28012.6 | 0 | 658.9 | 646.5 | 604.6 | - | 35.4 fast | `synth-pool` |
+| l1 | 70258 | 9641.9 | 0 | 272.4 | 485.3 | 299.8 | 637.0 | 36.8 fast | `synth-l1` |
+| pool | 187049 | 27939.2 | 0 | 659.1 | 682.0 | 607.0 | - | 35.4 fast | `synth-pool` |
 | slice | 754264 | 109681.0 | 40 | 275.3 | 509.0 | 602.9 | - | 29.4 slow | `synth-slice` |
 | top | 5 | 0.9 | 0 | - | 2370.8 | - | - | 0.9 fast | `synth-top` |
 
 The whole block, all units together, is not synthesized in one run (too
 large for this machine). Setup is met with the margin on every unit and in
 the top. Hold fails on one register-block port (see known issues). The
-figures are from one `make synth` run of the RTL before two later edits
-that change no logic: the walker pool's result decode, rewritten from a
-shift to a compare loop, and the synthesis scripts, whose mapping steps
-were moved into one shared procedure (`synth-regs`, `synth-axi` and
-`synth-top` gave the same figures after it).
+regs, ring, xbar, slice and top rows are from one `make synth` run, and
+their RTL has not changed since. The axi, l1 and pool rows were measured
+again by their own targets after the changes to those units (the pool's
+last edit since then aligns three declarations).
 
 ## Known issues
 
 Requirement conflicts and misses:
 
+- An L2 hit after an L1 hit with D clear (store) or failing only its
+  G-stage permission takes one cycle more than a plain miss, as the
+  architecture places it, so the specification bounds it at 41 cycles, one
+  over the requirement's 40. The worst measured is 36
+  (`top-slices3-measure_l2_hit_slow`).
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other
   request waiting for the same slice. With one lookup per slice per cycle the
   second to fourth miss of one L1 at one slice can wait longer, and the
@@ -207,20 +215,26 @@ Requirement conflicts and misses:
   request of that L1.
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and
-  `m_axi_arvalid` meets its margin by 3.6 ps (`synth-axi`). Both leave a
+  `m_axi_awvalid` meets its margin by 9.7 ps (`synth-axi`). Both leave a
   flop through one inverter, so the fix is hold buffering in layout, which
   does not exist yet.
-- CI time: `.ci/run` took 991 s on this machine with a synthesis run
-  alongside, against the ten-minute aim (1,473 s before this change). The
-  default top-level build alone takes about 505 s (245 s of Verilator on
-  one thread, the rest C++ at four jobs), so the aim is out of reach without
-  a faster testbench build. Marking the testbench tasks not to be inlined
-  may help and was not tried.
+- CI time: `.ci/run` took 892 s on a quiet machine, against the ten-minute
+  aim, after three attempts (1,473 s, then 843 to 991 s). The run is now
+  bound by CPU: its 7,028 CPU seconds spread over 8 cores take 879 s, so
+  the aim needs about 30 % less work. Verilator 5.052 refuses to keep the
+  testbench tasks out of line (`no_inline` is unsupported for tasks), which
+  would have cut the compile of the large coroutine files.
 - Timing figures are before placement with ideal clocks, and no layout has
   been made. The reset release from the synchronizer to every unit is not
-  timed. The thinnest setup paths are in the L1 (270.6 ps, crossbar ready
-  to the walk-epoch wait sets) and in the slice (275.3 ps, ring message to
-  the invalidation engine's compare registers).
+  timed. The thinnest setup paths are in the L1 (272.4 ps, crossbar ready
+  to the walk-epoch watch sets) and in the slice (275.3 ps, ring message to
+  the invalidation engine's compare registers). The L1's slack on its
+  crossbar ready and request valid paths moved by tens of picoseconds from
+  one ABC run to the next while it was being changed.
+- The requirements ask for 16 reads outstanding by ID. The memory port uses
+  16 read IDs (two per walker), but a walker presents its next access only
+  after the response to its previous one, so at most 8 reads are
+  outstanding at once in the default build.
 - The L2 slice is large: about 754,000 cells, of which some 95,000 are flops
   of RAMs under the 4,096-bit macro limit (duplicate tags and the 1 GiB and
   512 GiB payload banks). A write mask on the RAM wrapper would let one
@@ -248,13 +262,21 @@ Weaknesses found while testing:
 - When an issuer fences again, every request that still watches its old,
   retired descriptor is dropped, covered or not. This is the specified
   storage rule, and it causes extra walks under heavy fencing.
+- A request that hits in the L1 but must go to the L2 (D clear, or only a
+  G-stage denial) and whose response cycle is the drain cycle of the miss
+  entry it joins is sent to the slice again rather than completed in that
+  drain. Its latency is not measured and may exceed the 41-cycle bound under
+  contention.
+- `rtl/l1/sst_l1_miss_queue.sv` holds about 760 lines, past the split guideline
+  of about 600 lines of logic.
 - A slice fill whose walk result is found covered late in the cycle still
   writes its way and leaves it invalid, which costs one entry.
-- The memory port accepts a request only with room on every AXI channel, so
-  a stalled write channel also holds back reads once its two-entry buffer is
-  full. Registering R and B added one cycle to every walk access.
-- The walker unit test sees walks accepted in consecutive cycles only
-  rarely, so the full-rate path of the pool's ready offer is weakly tested.
+- Registering R and B in the memory port added one cycle to every walk
+  access. Its AR, AW and W buffers hold one request per walker, so a stalled
+  channel never holds back another, and they make up most of its area.
+- The walker unit test runs only the default build's 4 slices and 8
+  walkers, so the pool's ready offer with one slice or two walkers is checked
+  at the top level alone.
 - A guest page-table page that is writable with D clear never enters the
   guest page-table page cache.
 - The scoreboard accepts a fault explained by a PTE value that a hardware
@@ -266,7 +288,9 @@ Weaknesses found while testing:
   faulting walks). The random tests keep every core in one shootdown
   domain, and only `regs_domains` splits them.
 - Top-level tests seed the design's random initial state with the test's own
-  seed. Other seeds have been run only by hand, on the small build.
+  seed, and CI runs that seed alone. `make top-seeds` runs every listed test
+  on other seeds, outside CI: `make top-seeds SEEDS="2001 2002"` gave 202
+  passed, 0 failed.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
