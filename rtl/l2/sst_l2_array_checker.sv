@@ -79,11 +79,15 @@ module sst_l2_array_checker
     if (clear_valid) clear_tag_q <= clear_ctx_tag;
   end
 
+  // The search over every way runs only in the cycle after a clear, because
+  // the simulator would otherwise repeat it on every change of a valid bit.
   always_comb begin
     clear_left = 1'b0;
-    for (int unsigned set = 0; set < SETS; set++) begin
-      for (int unsigned way = 0; way < WAYS; way++) begin
-        if (valid_q[set][way] && ctx_tag_q[set][way] == clear_tag_q) clear_left = 1'b1;
+    if (clear_q) begin
+      for (int unsigned set = 0; set < SETS; set++) begin
+        for (int unsigned way = 0; way < WAYS; way++) begin
+          if (valid_q[set][way] && ctx_tag_q[set][way] == clear_tag_q) clear_left = 1'b1;
+        end
       end
     end
   end
