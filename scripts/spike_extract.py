@@ -5,7 +5,7 @@
 """Turns the commit log of one walk program into the replay trace.
 
 Usage: spike_extract.py NM_OUTPUT SPIKE_LOG PROGRAM > TRACE
-       spike_extract.py --flip ADDRESS:BIT < TRACE > FLIPPED_TRACE
+       spike_extract.py --flip PROGRAM:ADDRESS:BIT < TRACE > FLIPPED_TRACE
 """
 
 import re
@@ -22,6 +22,7 @@ CAUSES = {
 }
 ECALLS = (8, 9, 10)
 IMPLICIT_TINST = (0x2000, 0x2020, 0x3000, 0x3020)
+PTE_AD = 0xc0
 MODES = {0: 0, 8: 1, 9: 2}
 TRAP_REGS = {0: "cause", 4: "tval", 8: "tval2", 12: "tinst", 16: "status"}
 
@@ -139,6 +140,8 @@ def extract(symbols, lines, program):
             if pc in insn_pcs and touch is not None and trap is None:
                 if last_miss is None:
                     raise ExtractError("data touch without a D$ miss line")
+                if pool[0] <= last_miss < pool[1]:
+                    raise ExtractError(f"touch at {touch['va']:#x} reached the table pool")
                 touch["pa"] = last_miss
             elif priv != 3 and touch is not None and touch["access"] == FETCH and touch["pa"] is None:
                 if pc != touch["va"] or "x10" not in dict(REG.findall(rest)):
@@ -151,8 +154,7 @@ def extract(symbols, lines, program):
                     if touch is None:
                         raise ExtractError("trap outside a touch")
                     trap = {}
-                value = [v for n, v in REG.findall(rest)]
-                trap[TRAP_REGS[offset]] = int(value[0], 16)
+                trap[TRAP_REGS[offset]] = int(REG.findall(rest)[0][1], 16)
                 if offset == 16:
                     cause = trap["cause"]
                     fetched = touch["access"] == FETCH and cause in ECALLS
@@ -170,6 +172,10 @@ def extract(symbols, lines, program):
 
             if pc == symbols["observe_insn"]:
                 out.append(f"M {int(access.group(1), 16):x} {regs['x10']:016x}")
+            elif pc == symbols["observe_kept_insn"]:
+                address = int(access.group(1), 16)
+                kept = (regs["x10"] & ~PTE_AD) | (image[address] & PTE_AD)
+                out.append(f"M {address:x} {kept:016x}")
         except ExtractError as error:
             raise ExtractError(f"{program} log line {number}: {error}") from None
 
@@ -181,7 +187,7 @@ def extract(symbols, lines, program):
 
 
 def flip(where):
-    address, position = (int(part, 0) for part in where.split(":"))
+    address, position = (int(part, 0) for part in where.split(":")[1:])
     flipped = 0
     for line in sys.stdin:
         parts = line.split()

@@ -1115,6 +1115,8 @@ module sst_tb_tests
 
   `include "sst_tb_reg_tests.svh"
 
+  `include "sst_tb_spike_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
@@ -1197,6 +1199,7 @@ module sst_tb_tests
       "ring_global_asid_fence":             test_ring_global_asid_fence();
       "ring_axi_stall_fence":               test_ring_axi_stall_fence();
       "ring_hit_every_cycle_fences":        test_ring_hit_every_cycle_fences();
+      "spike_walks":                        test_spike_walks();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

@@ -157,7 +157,10 @@ int main(void)
   /* A and D in both stages */
   for (unsigned f = 0; f < 5; f++) {
     observe(pte_addr(&g, 0x40000000UL + (f << 12), L4K, 0));
-    observe(pte_addr(&vs, 0x10000000UL + (f << 12), L4K, 0));
+    if (f >= 1 && f <= 3)
+      observe_kept(pte_addr(&vs, 0x10000000UL + (f << 12), L4K, 0));
+    else
+      observe(pte_addr(&vs, 0x10000000UL + (f << 12), L4K, 0));
   }
   observe(pte_addr(&g, 0x80400000UL, L2M, 0));
   observe(pte_addr(&g, 0xc0000000UL, L1G, 0));

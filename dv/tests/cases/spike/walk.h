@@ -59,6 +59,7 @@ u64  touch_load(u64 va, u64 mstatus);
 void touch_store(u64 va, u64 mstatus);
 void touch_fetch(u64 va, u64 mstatus);
 u64  observe(u64 addr);
+u64  observe_kept(u64 addr);
 
 /* Builder */
 u64  page_alloc(int pages);

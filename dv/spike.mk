@@ -1,0 +1,78 @@
+# =============================================================================
+# spike.mk : walks cross-checked against Spike
+# =============================================================================
+
+SPIKE_DIR       := $(BUILD)/spike
+SPIKE_VENV      := $(SPIKE_DIR)/venv
+SPIKE           ?= $(SPIKE_VENV)/bin/spike
+RISCV_PREFIX    ?= riscv64-unknown-elf-
+SPIKE_SOURCES   := dv/tests/cases/spike
+SPIKE_TOP       := small
+SPIKE_PROGRAMS  := sv39 sv48 nested39 nested48
+
+# Svadu makes Spike set A and D in hardware once menvcfg.ADUE and
+# henvcfg.ADUE are set, as the programs do. The one-line data cache makes
+# Spike print the physical address of every load and store.
+SPIKE_ISA       := rv64gch_svadu
+SPIKE_FLAGS     := --isa=$(SPIKE_ISA) --log-commits --dc=1:1:64 --log-cache-miss
+SPIKE_CFLAGS    := -march=rv64imac_zicsr_zifencei_h -mabi=lp64 -mcmodel=medany -O1 -ffreestanding \
+                   -nostdlib -nostartfiles -Wall -Werror -T $(SPIKE_SOURCES)/spike.ld
+
+SPIKE_MAIN_sv39     := sv39.c
+SPIKE_MAIN_sv48     := sv48.c
+SPIKE_MAIN_nested39 := nested.c
+SPIKE_MAIN_nested48 := nested.c
+SPIKE_DEFS_nested48 := -DWIDE=1
+
+# SPIKE_FLIP=<program>:<address>:<bit> flips one bit of that program's table
+# image in a copy of its trace, to show that a wrong table fails the replay
+SPIKE_FLIP      ?=
+
+SPIKE_CHECKS    := spike
+
+.PHONY: spike
+.SECONDARY: $(addprefix $(SPIKE_DIR)/,$(addsuffix .elf,$(SPIKE_PROGRAMS)))
+
+# -----------------------------------------------------------------------------
+# Tools
+# -----------------------------------------------------------------------------
+$(SPIKE_VENV)/bin/spike:
+	@mkdir -p $(SPIKE_DIR)
+	python3 -m venv $(SPIKE_VENV)
+	$(SPIKE_VENV)/bin/pip install -q spike
+
+# -----------------------------------------------------------------------------
+# Programs, Spike runs and traces
+# -----------------------------------------------------------------------------
+$(SPIKE_DIR)/%.elf: $(wildcard $(SPIKE_SOURCES)/*)
+	@mkdir -p $(SPIKE_DIR)
+	$(RISCV_PREFIX)gcc $(SPIKE_CFLAGS) $(SPIKE_DEFS_$*) $(addprefix $(SPIKE_SOURCES)/,crt.S walk.c $(SPIKE_MAIN_$*)) -o $@
+
+$(SPIKE_DIR)/%.trace: $(SPIKE_DIR)/%.elf $(SPIKE) scripts/spike_extract.py
+	@command -v dtc > /dev/null || { echo "spike: dtc (device-tree-compiler) is missing"; exit 1; }
+	$(SPIKE) $(SPIKE_FLAGS) $< > $(SPIKE_DIR)/$*.stats 2> $(SPIKE_DIR)/$*.log
+	$(RISCV_PREFIX)nm $< > $(SPIKE_DIR)/$*.nm
+	python3 scripts/spike_extract.py $(SPIKE_DIR)/$*.nm $(SPIKE_DIR)/$*.log $* > $@.new
+	mv $@.new $@
+
+# -----------------------------------------------------------------------------
+# Replay on the small top-level build
+# -----------------------------------------------------------------------------
+spike: $(BUILD)/top-$(SPIKE_TOP)/sim $(addprefix $(SPIKE_DIR)/,$(addsuffix .trace,$(SPIKE_PROGRAMS)))
+	@rm -f $(BUILD)/pass/$@
+	@status=0; for program in $(SPIKE_PROGRAMS); do \
+	  trace=$(SPIKE_DIR)/$$program.trace; \
+	  if [ "$(word 1,$(subst :, ,$(SPIKE_FLIP)))" = "$$program" ]; then \
+	    python3 scripts/spike_extract.py --flip $(SPIKE_FLIP) \
+	      < $$trace > $(SPIKE_DIR)/$$program.flipped.trace || exit 1; \
+	    trace=$(SPIKE_DIR)/$$program.flipped.trace; \
+	  fi; \
+	  $(BUILD)/top-$(SPIKE_TOP)/sim +verilator+rand+reset+2 +verilator+seed+1 +TEST=spike_walks +SEED=1 \
+	    +SPIKE_TRACE=$$trace > $(SPIKE_DIR)/$$program.sim.log 2>&1 || status=1; \
+	  grep -E "^(ERROR|SPIKE|RESULT)" $(SPIKE_DIR)/$$program.sim.log | head -40 | sed "s/^/[spike $$program] /"; \
+	  grep -q "RESULT: PASS spike_walks" $(SPIKE_DIR)/$$program.sim.log || status=1; \
+	done; \
+	cat $(addprefix $(SPIKE_DIR)/,$(addsuffix .sim.log,$(SPIKE_PROGRAMS))) | awk '/^SPIKE .* touches compared/ { touches += $$3; bad += $$6 } \
+	  END { printf "spike: %d touches compared, %d mismatches\n", touches, bad }'; \
+	test $$status -eq 0
+	@$(PASS)
