@@ -22,16 +22,17 @@ SPIKE_MAIN_sv39     := sv39.c
 SPIKE_MAIN_sv48     := sv48.c
 SPIKE_MAIN_nested39 := nested.c
 SPIKE_MAIN_nested48 := nested.c
+SPIKE_MAIN_order    := order.c
 SPIKE_DEFS_nested48 := -DWIDE=1
 
 # SPIKE_FLIP=<program>:<address>:<bit> flips one bit of that program's table
 # image in a copy of its trace, to show that a wrong table fails the replay
 SPIKE_FLIP      ?=
 
-SPIKE_CHECKS    := spike
+SPIKE_CHECKS    := spike spike-order
 
-.PHONY: spike
-.SECONDARY: $(addprefix $(SPIKE_DIR)/,$(addsuffix .elf,$(SPIKE_PROGRAMS)))
+.PHONY: spike spike-order
+.SECONDARY: $(addprefix $(SPIKE_DIR)/,$(addsuffix .elf,$(SPIKE_PROGRAMS) order))
 
 # -----------------------------------------------------------------------------
 # Tools
@@ -58,9 +59,9 @@ $(SPIKE_DIR)/%.trace: $(SPIKE_DIR)/%.elf $(SPIKE) scripts/spike_extract.py
 # -----------------------------------------------------------------------------
 # Replay on the small top-level build
 # -----------------------------------------------------------------------------
-spike: $(BUILD)/top-$(SPIKE_TOP)/sim $(addprefix $(SPIKE_DIR)/,$(addsuffix .trace,$(SPIKE_PROGRAMS)))
-	@rm -f $(BUILD)/pass/$@
-	@status=0; for program in $(SPIKE_PROGRAMS); do \
+# Each program's trace runs through its own simulation, one touch at a time
+spike_replay = @rm -f $(BUILD)/pass/$@; \
+	status=0; for program in $(1); do \
 	  trace=$(SPIKE_DIR)/$$program.trace; \
 	  if [ "$(word 1,$(subst :, ,$(SPIKE_FLIP)))" = "$$program" ]; then \
 	    python3 scripts/spike_extract.py --flip $(SPIKE_FLIP) \
@@ -72,7 +73,16 @@ spike: $(BUILD)/top-$(SPIKE_TOP)/sim $(addprefix $(SPIKE_DIR)/,$(addsuffix .trac
 	  grep -E "^(ERROR|SPIKE|RESULT)" $(SPIKE_DIR)/$$program.sim.log | head -40 | sed "s/^/[spike $$program] /"; \
 	  grep -q "RESULT: PASS spike_walks" $(SPIKE_DIR)/$$program.sim.log || status=1; \
 	done; \
-	cat $(addprefix $(SPIKE_DIR)/,$(addsuffix .sim.log,$(SPIKE_PROGRAMS))) | awk '/^SPIKE .* touches compared/ { touches += $$3; bad += $$6 } \
-	  END { printf "spike: %d touches compared, %d mismatches\n", touches, bad }'; \
+	cat $(addprefix $(SPIKE_DIR)/,$(addsuffix .sim.log,$(1))) | awk '/^SPIKE .* touches compared/ { touches += $$3; bad += $$6 } \
+	  END { printf "$@: %d touches compared, %d mismatches\n", touches, bad }'; \
 	test $$status -eq 0
+
+spike: $(BUILD)/top-$(SPIKE_TOP)/sim $(addprefix $(SPIKE_DIR)/,$(addsuffix .trace,$(SPIKE_PROGRAMS)))
+	$(call spike_replay,$(SPIKE_PROGRAMS))
+	@$(PASS)
+
+# A VS-stage leaf with A clear in a table page that the G stage keeps
+# read-only, whose access the G stage denies as well
+spike-order: $(BUILD)/top-$(SPIKE_TOP)/sim $(SPIKE_DIR)/order.trace
+	$(call spike_replay,order)
 	@$(PASS)

@@ -100,9 +100,9 @@ observe_insn:
   ld    a0, 0(a0)
   ret
 
-# The same for a VS-stage leaf whose stores all took a guest-page fault on
-# the final address. Spike sets its A and D before the G-stage check, and the
-# block sets them only when both stages permit the access.
+# The same for a VS-stage leaf whose A or D only a guest-page fault on the
+# final address would set. Spike sets them before the G-stage check of that
+# address, and the block only when both stages permit the access.
   .globl observe_kept
 observe_kept:
   .globl observe_kept_insn
