@@ -38,6 +38,7 @@ below.
 Line   Content
 =====  =====================================================================
 ``P``  program name and number of touches
+``A``  hardware A/D update on or off (``menvcfg.ADUE`` and ``henvcfg.ADUE``)
 ``W``  M-mode store into the table pool (address and whole 64-bit word)
 ``T``  one touch: access type, privilege, ``virt``, SUM, both MXR values,
        first-stage mode, ASID and root, G-stage mode, VMID and root, VA,
@@ -81,8 +82,10 @@ Spike                            PyPI ``spike``                   runs them with
 
 Svadu is in the ISA string, and the programs set ``menvcfg.ADUE`` and
 ``henvcfg.ADUE``. Spike then sets A and D in hardware in all three stages,
-as the block does with hardware update enabled (its reset state). A missing
-tool fails the target.
+as the block does with hardware update enabled (its reset state). Programs
+built with ``SVADE`` leave both bits clear, so a clear A, or D for a store,
+faults as with Svade, and the replay clears ``CTRL.HW_AD_EN`` through the
+register port before their first touch. A missing tool fails the target.
 
 Result mapping
 ==============
@@ -129,47 +132,54 @@ fetches from U and S mode (VU and VS in the nested programs), with SUM set
 and clear and with ``mstatus.MXR`` set, and in the nested programs also with
 ``vsstatus.MXR`` alone. The cases are listed below.
 
-============  ===========================  ================================================================
-Program       Modes                        Cases
-============  ===========================  ================================================================
-``sv39``      Sv39                         4 KiB pages with seven permission sets, some with A or D clear;
-                                           2 MiB and 1 GiB pages; V clear, W without R, a reserved bit and
-                                           the N bit set; misaligned 2 MiB and 1 GiB leaves; non-leaf at
-                                           level 0; non-canonical VAs
-``sv48``      Sv48                         4 KiB pages above the Sv39 range and a global page in the upper
-                                           half; 2 MiB, 1 GiB and two 512 GiB pages; misaligned 512 GiB,
-                                           1 GiB and 2 MiB leaves; W without R; V clear; D set with A
-                                           clear; non-canonical VAs
-``nested39``  Sv39 over Sv39x4,            G-stage leaves with U clear, without W, X only, with A and D
-              Bare over Sv39x4             clear, and missing; VS 2 MiB over G 4 KiB, VS 4 KiB over G
-                                           2 MiB, 1 GiB in both; misaligned VS and G leaves; GPA above
-                                           2^41; guest-page faults on the implicit read of a VS table page
-                                           that is unmapped or mapped without R, and on the implicit A
-                                           write into a table page without W; G-stage A and D of table
-                                           pages set by the walks; G stage alone
-``nested48``  Sv48 over Sv48x4,            as ``nested39``, with 512 GiB pages in both stages and a GPA
-              Bare over Sv48x4             above 2^50
-``order``     Sv39 over Sv39x4             a VS leaf with A clear in a table page that the G stage keeps
-                                           read-only, whose access the G stage denies as well
-============  ===========================  ================================================================
+==================  ==================  ============================================================
+Program             Modes               Cases
+==================  ==================  ============================================================
+``sv39``            Sv39                4 KiB pages with seven permission sets, some with A or D
+                                        clear; 2 MiB and 1 GiB pages; V clear, W without R, a
+                                        reserved bit and the N bit set; misaligned 2 MiB and 1 GiB
+                                        leaves; non-leaf at level 0; non-canonical VAs
+``sv48``            Sv48                4 KiB pages above the Sv39 range and a global page in the
+                                        upper half; 2 MiB, 1 GiB and two 512 GiB pages; misaligned
+                                        512 GiB, 1 GiB and 2 MiB leaves; W without R; V clear; D set
+                                        with A clear; non-canonical VAs
+``nested39``        Sv39 over Sv39x4,   G-stage leaves with U clear, without W, X only, with A and D
+                    Bare over Sv39x4    clear, and missing; VS 2 MiB over G 4 KiB, VS 4 KiB over G 2
+                                        MiB, 1 GiB in both; misaligned VS and G leaves; GPA above
+                                        2^41; guest-page faults on the implicit read of a VS table
+                                        page that is unmapped or mapped without R, and on the
+                                        implicit A write into a table page without W; G-stage A and
+                                        D of table pages set by the walks; G stage alone
+``nested48``        Sv48 over Sv48x4,   as ``nested39``, with 512 GiB pages in both stages and a GPA
+                    Bare over Sv48x4    above 2^50
+``sv39_svade``      Sv39                as ``sv39``, with hardware A/D update off
+``nested39_svade``  Sv39 over Sv39x4,   as ``nested39``, with hardware A/D update off and the
+                    Bare over Sv39x4    G-stage leaves of the table pool built with A and D set
+``order``           Sv39 over Sv39x4    a VS leaf with A clear in a table page that the G stage
+                                        keeps read-only, whose access the G stage denies as well
+==================  ==================  ============================================================
 
 Results
 =======
 
-``make spike`` runs the first four programs and compared 489 touches with
-no mismatch, and all 45 PTEs read back matched. The counts below were
+``make spike`` runs every program but ``order``. It compared 740 touches
+with no mismatch, and all 70 PTEs read back matched. The counts below were
 printed by that run.
 
-=================  ===========  =====  =====
-Mode               Translated   Trap   Total
-=================  ===========  =====  =====
-Sv39               47           67     114
-Sv48               40           39     79
-Sv39 over Sv39x4   38           72     110
-Bare over Sv39x4   17           10     27
-Sv48 over Sv48x4   49           83     132
-Bare over Sv48x4   17           10     27
-=================  ===========  =====  =====
+==================  ==================  ==========  =====
+Program             Mode                Translated  Trap
+==================  ==================  ==========  =====
+``sv39``            Sv39                47          67
+``sv48``            Sv48                40          39
+``nested39``        Sv39 over Sv39x4    38          72
+``nested39``        Bare over Sv39x4    17          10
+``nested48``        Sv48 over Sv48x4    49          83
+``nested48``        Bare over Sv48x4    17          10
+``sv39_svade``      Sv39                32          82
+``nested39_svade``  Sv39 over Sv39x4    28          82
+``nested39_svade``  Bare over Sv39x4    17          10
+Total                                   285         455
+==================  ==================  ==========  =====
 
 ``make spike-order`` compares 6 touches and fails on two of them, a load
 and a store through a VS leaf with A clear. Spike and the reference model
@@ -197,8 +207,7 @@ Limits
 
 The replay sends one request at a time from one core, so it checks walks
 and permission results, not concurrency, merging or fences, which the other
-top-level tests cover. No program raises an access fault, and hardware A/D
-update is never disabled (Svade). Each program uses one ASID and one VMID.
+top-level tests cover. No program raises an access fault. Each program uses one ASID and one VMID.
 The fetch slot names its page by its contents, so a fetch from a wrong page
 shows up as a wrong page number or an illegal instruction. The whole flow
 takes under a minute of CPU time beyond the small top-level build.

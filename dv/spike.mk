@@ -8,10 +8,10 @@ SPIKE           ?= $(SPIKE_VENV)/bin/spike
 RISCV_PREFIX    ?= riscv64-unknown-elf-
 SPIKE_SOURCES   := dv/tests/cases/spike
 SPIKE_TOP       := small
-SPIKE_PROGRAMS  := sv39 sv48 nested39 nested48
+SPIKE_PROGRAMS  := sv39 sv48 nested39 nested48 sv39_svade nested39_svade
 
 # Svadu makes Spike set A and D in hardware once menvcfg.ADUE and
-# henvcfg.ADUE are set, as the programs do. The one-line data cache makes
+# henvcfg.ADUE are set, as the programs do unless built with SVADE. The one-line data cache makes
 # Spike print the physical address of every load and store.
 SPIKE_ISA       := rv64gch_svadu
 SPIKE_FLAGS     := --isa=$(SPIKE_ISA) --log-commits --dc=1:1:64 --log-cache-miss
@@ -23,6 +23,13 @@ SPIKE_MAIN_sv48     := sv48.c
 SPIKE_MAIN_nested39 := nested.c
 SPIKE_MAIN_nested48 := nested.c
 SPIKE_MAIN_order    := order.c
+
+# Without ADUE a clear A, or D for a store, faults as with Svade, and the
+# replay clears HW_AD_EN to match
+SPIKE_MAIN_sv39_svade     := sv39.c
+SPIKE_DEFS_sv39_svade     := -DSVADE=1
+SPIKE_MAIN_nested39_svade := nested.c
+SPIKE_DEFS_nested39_svade := -DSVADE=1
 SPIKE_DEFS_nested48 := -DWIDE=1
 
 # SPIKE_FLIP=<program>:<address>:<bit> flips one bit of that program's table

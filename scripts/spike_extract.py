@@ -97,6 +97,7 @@ def extract(symbols, lines, program):
     image, out = {}, []
     touch, trap, miss = None, None, None
     count = 0
+    hardware_ad = None
 
     for number, line in enumerate(lines, 1):
         line = line.rstrip("\n")
@@ -133,6 +134,12 @@ def extract(symbols, lines, program):
             if pc in touch_pcs:
                 if touch is not None:
                     raise ExtractError("touch started while another was open")
+                update = [bit(csrs.get(name, 0), 61) for name in ("menvcfg", "henvcfg")]
+                if update[0] != update[1]:
+                    raise ExtractError("menvcfg.ADUE and henvcfg.ADUE differ")
+                if update[0] != hardware_ad:
+                    hardware_ad = update[0]
+                    out.append(f"A {hardware_ad}")
                 touch = {"access": touch_pcs[pc], "va": regs["x10"], "ctx": context(csrs), "pa": None,
                          "line": number}
                 continue

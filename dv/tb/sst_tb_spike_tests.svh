@@ -76,6 +76,7 @@
     int          memory_checks;
     int          counts[string];
     bit          touched;
+    bit          ended;
 
     if (!$value$plusargs("SPIKE_TRACE=%s", path)) begin
       env.error("spike_walks: no +SPIKE_TRACE given");
@@ -93,6 +94,7 @@
     mismatches    = 0;
     memory_checks = 0;
     touched       = 1'b0;
+    ended         = 1'b0;
     while ($fgets(line, file) != 0) begin
       logic [63:0] field[18];
       int          parsed;
@@ -111,7 +113,19 @@
         parsed = $sscanf(line, "E %d", field[0]);
         if (parsed != 1 || int'(field[0]) != compared || listed != compared)
           env.error($sformatf("spike_walks: %s lists %0d touches, %0d compared", program_name, listed, compared));
-        listed = -2;
+        ended = 1'b1;
+        continue;
+      end
+
+      // Hardware A/D update, switched through the register block between touches
+      if (kind == "A") begin
+        parsed = $sscanf(line, "A %h", field[0]);
+        if (parsed != 1) env.error($sformatf("spike_walks: unparsed line %s", line));
+        if (field[0][0] != env.hw_ad_enable) begin
+          header_load();
+          ctrl_set("HW_AD_EN", field[0][0]);
+          env.ad_switch(field[0][0]);
+        end
         continue;
       end
 
@@ -201,7 +215,7 @@
     end
     $fclose(file);
 
-    if (listed != -2) env.error($sformatf("spike_walks: %s has no end mark", path));
+    if (!ended) env.error($sformatf("spike_walks: %s has no end mark", path));
     if (compared == 0) env.error("spike_walks: no touch compared");
     foreach (counts[key]) $display("SPIKE %s: %s %0d", program_name, key, counts[key]);
     $display("SPIKE %s: %0d touches compared, %0d mismatches, %0d PTEs checked in memory", program_name, compared,

@@ -52,8 +52,8 @@ int main(void)
   space_init(&vs, STAGE_MODE, 0, ASID);
 
   /* Table pool seen by the guest at its own address, A and D left to hardware */
-  map(&g, 0x80400000UL, 0x80400000UL, L2M, PTE_U | PTE_R | PTE_W);
-  map(&g, 0x80600000UL, 0x80600000UL, L2M, PTE_U | PTE_R | PTE_W);
+  map(&g, 0x80400000UL, 0x80400000UL, L2M, PTE_U | PTE_R | PTE_W | (SVADE ? PTE_AD : 0));
+  map(&g, 0x80600000UL, 0x80600000UL, L2M, PTE_U | PTE_R | PTE_W | (SVADE ? PTE_AD : 0));
 
   /* 4 KiB in both stages, one G-stage permission set each */
   static const u64 g_flags[] = {

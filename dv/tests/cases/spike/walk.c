@@ -140,10 +140,13 @@ static void fences(void)
   __asm__ volatile(".insn r 0x73, 0, 0x11, x0, x0, x0" ::: "memory"); /* hfence.vvma */
 }
 
+/* Without SVADE the walks set A and D, with it a clear bit faults */
 static void enable_ad(void)
 {
+#if !SVADE
   CSR_WRITE(menvcfg, CSR_READ(menvcfg) | ENVCFG_ADUE);
   CSR_WRITE(henvcfg, CSR_READ(henvcfg) | ENVCFG_ADUE);
+#endif
 }
 
 void host_context(struct space *space)

@@ -5,6 +5,10 @@
 #ifndef WALK_H
 #define WALK_H
 
+#ifndef SVADE
+#define SVADE 0
+#endif
+
 typedef unsigned long u64;
 
 /* PTE bits */
