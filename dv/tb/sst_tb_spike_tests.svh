@@ -138,7 +138,7 @@
         continue;
       end
 
-      // A and D bits in memory, read back by the program_name at its end
+      // A and D bits in memory, read back by the program at its end
       if (kind == "M") begin
         parsed = $sscanf(line, "M %h %h", field[0], field[1]);
         if (parsed != 2) env.error($sformatf("spike_walks: unparsed line %s", line));
