@@ -15,6 +15,7 @@ SPIKE_PROGRAMS  := sv39 sv48 nested39 nested48 sv39_svade nested39_svade
 # Spike print the physical address of every load and store.
 SPIKE_ISA       := rv64gch_svadu
 SPIKE_FLAGS     := --isa=$(SPIKE_ISA) --log-commits --dc=1:1:64 --log-cache-miss
+SPIKE_TIMEOUT   := 120
 SPIKE_CFLAGS    := -march=rv64imac_zicsr_zifencei_h -mabi=lp64 -mcmodel=medany -O1 -ffreestanding \
                    -nostdlib -nostartfiles -Wall -Werror -T $(SPIKE_SOURCES)/spike.ld
 
@@ -58,7 +59,7 @@ $(SPIKE_DIR)/%.elf: $(wildcard $(SPIKE_SOURCES)/*)
 
 $(SPIKE_DIR)/%.trace: $(SPIKE_DIR)/%.elf $(SPIKE) scripts/spike_extract.py
 	@command -v dtc > /dev/null || { echo "spike: dtc (device-tree-compiler) is missing"; exit 1; }
-	$(SPIKE) $(SPIKE_FLAGS) $< > $(SPIKE_DIR)/$*.stats 2> $(SPIKE_DIR)/$*.log
+	timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_FLAGS) $< > $(SPIKE_DIR)/$*.stats 2> $(SPIKE_DIR)/$*.log
 	$(RISCV_PREFIX)nm $< > $(SPIKE_DIR)/$*.nm
 	python3 scripts/spike_extract.py $(SPIKE_DIR)/$*.nm $(SPIKE_DIR)/$*.log $* > $@.new
 	mv $@.new $@
