@@ -69,7 +69,8 @@ The tools below are used. Spike is not a Debian package. The PyPI package
 ``spike`` (0.0.5.dev20) contains a Spike executable with ``--log-commits``
 as well as its Python bindings, so it is used directly and no other
 simulator was needed. ``make spike`` installs it into a virtual environment
-under the build folder.
+under the build folder. The package has wheels for CPython 3.10 to 3.12
+only, and ``SPIKE_PYTHON`` names the interpreter (``python3`` by default).
 
 ===============================  ===============================  ===========================================
 Tool                             Source                           Use
