@@ -69,8 +69,7 @@ The tools below are used. Spike is not a Debian package. The PyPI package
 ``spike`` (0.0.5.dev20) contains a Spike executable with ``--log-commits``
 as well as its Python bindings, so it is used directly and no other
 simulator was needed. ``make spike`` installs it into a virtual environment
-under the build folder. The package has wheels for CPython 3.10 to 3.12
-only, and ``SPIKE_PYTHON`` names the interpreter (``python3`` by default).
+under the build folder.
 
 ===============================  ===============================  ===========================================
 Tool                             Source                           Use
@@ -79,6 +78,7 @@ Tool                             Source                           Use
 Spike                            PyPI ``spike``                   runs them with ``--isa=rv64gch_svadu``
 ``dtc``                          Debian device-tree-compiler      read by Spike at start-up
 ``python3``                      Debian python3                   runs ``scripts/spike_extract.py``
+``SPIKE_PYTHON``                 CPython 3.10 to 3.12             holds the Spike package in its own venv
 ===============================  ===============================  ===========================================
 
 Svadu is in the ISA string, and the programs set ``menvcfg.ADUE`` and
