@@ -52,6 +52,10 @@ SYN_PARAMS_slice :=
 # Submodules mapped one at a time (name prefixes), by default none
 SYN_KEEP_slice := sst_l2_array sst_inval_engine sst_l2_mshr sst_l2_ctx_table
 
+# Units whose synthesis also prints cells and flops per module, counted in
+# generic gates on a separate run that keeps the hierarchy
+SYN_REPORT_MODULES_l1 := yes
+
 # ABC delay target in ps, the period unless a unit sets its own
 SYN_ABC_DELAY_DEFAULT := 2500
 
@@ -116,12 +120,13 @@ $(SYN_CHECKS): synth-%:
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_$*),$(SYN_ABC_DELAY_DEFAULT)) \
-	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" \
+	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" SYN_REPORT_MODULES="$(SYN_REPORT_MODULES_$*)" \
 	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
 	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
 	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	  FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	@test -z "$(SYN_REPORT_MODULES_$*)" || awk -f syn/module_table.awk $(SYN_OUT)/module_stat.txt
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_UNIT=$* SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
 	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \

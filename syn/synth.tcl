@@ -16,6 +16,20 @@ source [file join [file dirname [info script]] map.tcl]
 set stat_args [liberty_args [concat $libs $macros]]
 
 # -----------------------------------------------------------------------------
+# Size per module
+# -----------------------------------------------------------------------------
+# Generic gates and flops per module instance, from a run of its own that keeps
+# the hierarchy, so the mapped and timed netlist below is built as before.
+if {[info exists ::env(SYN_REPORT_MODULES)] && $::env(SYN_REPORT_MODULES) ne ""} {
+  read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top $top {*}$::env(SYN_SOURCES)
+  setattr -unset init
+  hierarchy -check -top $top
+  synth -top $top
+  tee -q -o $out/module_stat.txt stat
+  design -reset
+}
+
+# -----------------------------------------------------------------------------
 # Read and elaborate
 # -----------------------------------------------------------------------------
 # The register-file macros are read as black boxes, so the RAM wrapper can
