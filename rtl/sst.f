@@ -17,6 +17,8 @@ rtl/xbar/sst_xbar_request_lane.sv
 rtl/xbar/sst_xbar.sv
 rtl/axi/sst_axi_port.sv
 rtl/l1/sst_l1_array.sv
+rtl/l1/sst_l1_miss_ports.sv
+rtl/l1/sst_l1_miss_drain.sv
 rtl/l1/sst_l1_miss_queue.sv
 rtl/l1/sst_l1_tlb.sv
 rtl/walker/sst_walk_pkg.sv

@@ -4,39 +4,45 @@
 
 module sst_l1_array
   import sst_pkg::*;
-(
+#(
+    localparam int unsigned INDEX_W = $clog2(L1_ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
     // lookup compare
     /* verilator lint_off UNUSEDSIGNAL */
     // table roots are not part of an L1 tag
-    input  logic     [     VPN_W-1:0] lookup_vpn,
-    input  sst_ctx_t                  lookup_ctx,
+    input  logic      [     VPN_W-1:0] lookup_vpn,
+    input  sst_ctx_t                   lookup_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     [L1_ENTRIES-1:0] lookup_hit,
+    input  sst_attr_t                  lookup_attr,
+    input  logic                       lookup_ad_enable,
+    output logic      [L1_ENTRIES-1:0] lookup_hit,
+    output logic      [L1_ENTRIES-1:0] lookup_slow,
 
     // read of the registered hit
     input  logic      [L1_ENTRIES-1:0] read_select,
     output sst_leaf_t                  read_leaf,
+    output logic      [   INDEX_W-1:0] read_index,
     output logic      [L1_ENTRIES-1:0] array_changed,
     output logic      [L1_ENTRIES-1:0] array_changing,
 
     // fill
     /* verilator lint_off UNUSEDSIGNAL */
     // the L1 keeps no guest-physical page and no table roots
-    input logic                  fill_valid,
-    input logic      [VPN_W-1:0] fill_vpn,
-    input sst_ctx_t              fill_ctx,
-    input sst_leaf_t             fill_leaf,
+    input logic                    fill_valid,
+    input logic                    fill_replace,
+    input logic      [INDEX_W-1:0] fill_index,
+    input logic      [  VPN_W-1:0] fill_vpn,
+    input sst_ctx_t                fill_ctx,
+    input sst_leaf_t               fill_leaf,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // flash invalidation
     input logic       inval_valid,
     input sst_fence_t inval
 );
-
-  localparam int unsigned INDEX_W = $clog2(L1_ENTRIES);
 
   // ---------------------------------------------------------------------------
   // Entry storage
@@ -65,6 +71,12 @@ module sst_l1_array
     return ((entry_vpn ^ vpn) & sst_page_mask(level)) == '0;
   endfunction
 
+  // two pages overlap when they agree above the larger of the two sizes
+  function automatic logic pages_overlap(logic [VPN_W-1:0] entry_vpn, sst_level_e entry_level,
+                                         logic [VPN_W-1:0] vpn, sst_level_e level);
+    return ((entry_vpn ^ vpn) & sst_page_mask(entry_level) & sst_page_mask(level)) == '0;
+  endfunction
+
   function automatic sst_cover_key_t cover_key(logic virt, logic [VMID_W-1:0] vmid,
                                                logic [ASID_W-1:0] asid, logic is_global,
                                                logic [VPN_W-1:0] vpn, sst_level_e s1_level);
@@ -90,9 +102,36 @@ module sst_l1_array
     end
   end
 
-  // one-hot read select to index
-  logic [INDEX_W-1:0] read_index;
+  // Requests that must take the miss path although they hit (a G-stage denial
+  // after a VS-stage pass, or a store that needs D) are found per entry here,
+  // so the response cycle only selects them. The entry's own modes stand in
+  // for the request's, because they are equal on a hit.
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      sst_ctx_t   entry_ctx;
+      sst_ctx_t   entry_host_ctx;
+      sst_leaf_t  entry_leaf;
+      sst_fault_e verdict;
+      logic       s1_ad_missing;
+      entry_ctx = '0;
+      entry_ctx.virt = virt_q[entry];
+      entry_ctx.s1_mode = s1_mode_q[entry];
+      entry_ctx.g_mode = g_mode_q[entry];
+      entry_host_ctx = entry_ctx;
+      entry_host_ctx.virt = 1'b0;
+      entry_leaf = '0;
+      entry_leaf.s1_perm = s1_perm_q[entry];
+      entry_leaf.g_perm = g_perm_q[entry];
+      verdict = sst_check_access(lookup_attr, entry_ctx, entry_leaf);
+      s1_ad_missing = !sst_ad_ok(lookup_attr.access, entry_host_ctx, entry_leaf);
 
+      // without hardware updates a missing VS-stage D faults on the hit channel
+      lookup_slow[entry] = verdict != FAULT_PAGE && (lookup_ad_enable || !s1_ad_missing)
+          && (verdict == FAULT_GUEST_PAGE || !sst_ad_ok(lookup_attr.access, entry_ctx, entry_leaf));
+    end
+  end
+
+  // one-hot read select to index
   always_comb begin
     read_index = '0;
     for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
@@ -124,10 +163,10 @@ module sst_l1_array
 
   always_comb begin
     for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
-      fill_overlap[entry] = valid_q[entry] && vpn_covers(vpn_q[entry], fill_vpn, level_q[entry]) &&
-          vpn_covers(vpn_q[entry], fill_vpn, fill_leaf.level) && virt_q[entry] == fill_ctx.virt &&
-          s1_mode_q[entry] == fill_ctx.s1_mode && g_mode_q[entry] == fill_ctx.g_mode &&
-          vmid_q[entry] == fill_ctx.vmid &&
+      fill_overlap[entry] = valid_q[entry] &&
+          pages_overlap(vpn_q[entry], level_q[entry], fill_vpn, fill_leaf.level) &&
+          virt_q[entry] == fill_ctx.virt && s1_mode_q[entry] == fill_ctx.s1_mode &&
+          g_mode_q[entry] == fill_ctx.g_mode && vmid_q[entry] == fill_ctx.vmid &&
           (asid_q[entry] == fill_ctx.asid || s1_perm_q[entry].g || fill_leaf.s1_perm.g);
       inval_hit[entry] = inval_valid && valid_q[entry] && sst_fence_covers(
         inval,
@@ -153,11 +192,19 @@ module sst_l1_array
           fill_leaf.s1_level)
   );
 
-  // overlapping entry first, then a free one, then the eviction pointer
+  // The entry that a slow miss hit is rewritten in place while it still holds
+  // the page. Otherwise an overlapping entry goes first, then a free one, then
+  // the eviction pointer.
+  logic fill_in_place;
+
+  assign fill_in_place = fill_replace && fill_overlap[fill_index];
+
   always_comb begin
     fill_victim = '0;
     fill_evicts = 1'b0;
-    if (|fill_overlap) begin
+    if (fill_in_place) begin
+      fill_victim[fill_index] = 1'b1;
+    end else if (|fill_overlap) begin
       fill_victim = fill_overlap & ~(fill_overlap - 1'b1);
     end else if (!(&valid_q)) begin
       fill_victim = ~valid_q & ~(~valid_q - 1'b1);

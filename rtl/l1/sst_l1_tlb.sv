@@ -39,6 +39,8 @@ module sst_l1_tlb
     input logic           [MAX_CORES-1:0] ring_retire
 );
 
+  localparam int unsigned L1_INDEX_W = $clog2(L1_ENTRIES);
+
   // ---------------------------------------------------------------------------
   // Request cycle
   // ---------------------------------------------------------------------------
@@ -47,6 +49,7 @@ module sst_l1_tlb
   sst_ctx_t                    lookup_ctx;
   logic       [     VPN_W-1:0] lookup_vpn;
   logic       [L1_ENTRIES-1:0] lookup_hit;
+  logic       [L1_ENTRIES-1:0] lookup_slow;
   sst_fault_e                  lookup_address_fault;
   logic       [SLICE_ID_W-1:0] lookup_slice;
 
@@ -86,6 +89,7 @@ module sst_l1_tlb
   logic       [L1_ENTRIES-1:0] stage1_hit_q;
   logic                        stage1_hit_any_q;
   logic                        stage1_hit_lost_q;
+  logic                        stage1_slow_hit_q;
   logic       [L1_ENTRIES-1:0] array_changing;
   sst_fault_e                  stage1_address_fault_q;
   logic       [     TAG_W-1:0] stage1_tag_q;
@@ -94,14 +98,15 @@ module sst_l1_tlb
   sst_ctx_t                    stage1_ctx_q;
   logic       [SLICE_ID_W-1:0] stage1_slice_q;
 
-  // The hit summary is registered, including a hit on an entry that changes
-  // in this cycle, because the fast miss request depends on it.
+  // The hit summaries are registered, including a hit on an entry that changes
+  // in this cycle, because the fast miss request depends on them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1_valid_q         <= 1'b0;
       stage1_hit_q           <= '0;
       stage1_hit_any_q       <= 1'b0;
       stage1_hit_lost_q      <= 1'b0;
+      stage1_slow_hit_q      <= 1'b0;
       stage1_address_fault_q <= FAULT_NONE;
     end else begin
       stage1_valid_q <= lookup_accept;
@@ -109,6 +114,7 @@ module sst_l1_tlb
         stage1_hit_q           <= lookup_hit;
         stage1_hit_any_q       <= |lookup_hit;
         stage1_hit_lost_q      <= |(lookup_hit & array_changing);
+        stage1_slow_hit_q      <= |(lookup_hit & lookup_slow);
         stage1_address_fault_q <= lookup_address_fault;
       end
     end
@@ -130,6 +136,9 @@ module sst_l1_tlb
   logic      [L1_ENTRIES-1:0] array_changed;
   logic      [L1_ENTRIES-1:0] stage1_hit;
   sst_leaf_t                  stage1_leaf;
+  logic      [L1_INDEX_W-1:0] stage1_hit_index;
+  logic                       fill_replace;
+  logic      [L1_INDEX_W-1:0] fill_index;
   logic                       fill_valid;
   logic      [     VPN_W-1:0] fill_vpn;
   sst_ctx_t                   fill_ctx;
@@ -140,21 +149,27 @@ module sst_l1_tlb
   assign stage1_hit = stage1_hit_q & ~array_changed;
 
   sst_l1_array u_array (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lookup_vpn    (lookup_vpn),
-      .lookup_ctx    (lookup_ctx),
-      .lookup_hit    (lookup_hit),
-      .read_select   (stage1_hit),
-      .read_leaf     (stage1_leaf),
-      .array_changed (array_changed),
-      .array_changing(array_changing),
-      .fill_valid    (fill_valid),
-      .fill_vpn      (fill_vpn),
-      .fill_ctx      (fill_ctx),
-      .fill_leaf     (fill_leaf),
-      .inval_valid   (ring_l1_msg_valid),
-      .inval         (ring_l1_msg.fence)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_vpn      (lookup_vpn),
+      .lookup_ctx      (lookup_ctx),
+      .lookup_attr     (core_l1_req.attr),
+      .lookup_ad_enable(cfg.hw_ad_enable),
+      .lookup_hit      (lookup_hit),
+      .lookup_slow     (lookup_slow),
+      .read_select     (stage1_hit),
+      .read_leaf       (stage1_leaf),
+      .read_index      (stage1_hit_index),
+      .array_changed   (array_changed),
+      .array_changing  (array_changing),
+      .fill_valid      (fill_valid),
+      .fill_replace    (fill_replace),
+      .fill_index      (fill_index),
+      .fill_vpn        (fill_vpn),
+      .fill_ctx        (fill_ctx),
+      .fill_leaf       (fill_leaf),
+      .inval_valid     (ring_l1_msg_valid),
+      .inval           (ring_l1_msg.fence)
   );
 
   // ---------------------------------------------------------------------------
@@ -163,33 +178,22 @@ module sst_l1_tlb
   logic       stage1_any_hit;
   sst_fault_e stage1_verdict;
   logic       stage1_ad_ok;
-  logic       stage1_s1_ad_ok;
-  sst_ctx_t   stage1_host_ctx;
+  logic       stage1_lookup_ok;
   logic       stage1_plain_miss;
-  logic       stage1_slow_wanted;
   logic       stage1_slow;
+  logic       stage1_miss;
   logic       stage1_can_queue;
 
-  always_comb begin
-    stage1_host_ctx      = stage1_ctx_q;
-    stage1_host_ctx.virt = 1'b0;
-  end
+  assign stage1_any_hit    = stage1_hit_any_q && !stage1_hit_lost_q;
+  assign stage1_verdict    = sst_check_access(stage1_attr_q, stage1_ctx_q, stage1_leaf);
+  assign stage1_ad_ok      = sst_ad_ok(stage1_attr_q.access, stage1_ctx_q, stage1_leaf);
+  assign stage1_lookup_ok  = stage1_valid_q && stage1_address_fault_q == FAULT_NONE;
 
-  assign stage1_any_hit = stage1_hit_any_q && !stage1_hit_lost_q;
-  assign stage1_verdict = sst_check_access(stage1_attr_q, stage1_ctx_q, stage1_leaf);
-  assign stage1_ad_ok = sst_ad_ok(stage1_attr_q.access, stage1_ctx_q, stage1_leaf);
-  assign stage1_s1_ad_ok = sst_ad_ok(stage1_attr_q.access, stage1_host_ctx, stage1_leaf);
-
-  assign stage1_plain_miss = stage1_valid_q && stage1_address_fault_q == FAULT_NONE
-                          && !stage1_any_hit;
-
-  // G-stage faults and missing A/D need the walk, which also reports the GPA
-  assign stage1_slow_wanted = stage1_valid_q && stage1_address_fault_q == FAULT_NONE
-                           && stage1_any_hit
-                           && (stage1_verdict == FAULT_GUEST_PAGE
-                               || (stage1_verdict == FAULT_NONE && !stage1_ad_ok
-                                   && (cfg.hw_ad_enable || stage1_s1_ad_ok)));
-  assign stage1_slow = stage1_slow_wanted && stage1_can_queue;
+  // A hit that needs the walk (G-stage denial or missing D) leaves with the
+  // plain misses, from the summary registered in the request cycle.
+  assign stage1_plain_miss = stage1_lookup_ok && !stage1_any_hit;
+  assign stage1_slow       = stage1_lookup_ok && stage1_any_hit && stage1_slow_hit_q;
+  assign stage1_miss       = stage1_plain_miss || stage1_slow;
 
   // ---------------------------------------------------------------------------
   // Hit channel
@@ -204,7 +208,7 @@ module sst_l1_tlb
       if (stage1_address_fault_q == FAULT_GUEST_PAGE) begin
         l1_core_rsp.fault_gpa = stage1_va_q;
       end
-    end else if (!stage1_any_hit || stage1_slow_wanted) begin
+    end else if (stage1_miss) begin
       l1_core_rsp.status = stage1_can_queue ? LOOKUP_MISS : LOOKUP_RETRY;
     end else if (stage1_verdict != FAULT_NONE || !stage1_ad_ok) begin
       l1_core_rsp.status = LOOKUP_FAULT;
@@ -234,8 +238,9 @@ module sst_l1_tlb
       .lookup_vpn        (lookup_vpn),
       .lookup_ctx        (lookup_ctx),
       .lookup_attr       (core_l1_req.attr),
-      .stage1_miss       (stage1_plain_miss),
+      .stage1_miss       (stage1_miss),
       .stage1_slow       (stage1_slow),
+      .stage1_hit_index  (stage1_hit_index),
       .stage1_tag        (stage1_tag_q),
       .stage1_vpn        (stage1_va_q[VPN_W+OFFSET_W-1:OFFSET_W]),
       .stage1_ctx        (stage1_ctx_q),
@@ -250,6 +255,8 @@ module sst_l1_tlb
       .l1_core_cpl_valid (l1_core_cpl_valid),
       .l1_core_cpl       (l1_core_cpl),
       .fill_valid        (fill_valid),
+      .fill_replace      (fill_replace),
+      .fill_index        (fill_index),
       .fill_vpn          (fill_vpn),
       .fill_ctx          (fill_ctx),
       .fill_leaf         (fill_leaf),

@@ -31,21 +31,37 @@ module sst_l1_tlb_checker
     input logic                             stage1_valid,
     input logic            [L1_ENTRIES-1:0] stage1_hit,
     input logic                             stage1_any_hit,
+    input logic                             stage1_slow_hit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the A/D update enable matters here
+    input sst_cfg_t                         cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input sst_ctx_t                         stage1_ctx,
+    input sst_leaf_t                        stage1_leaf,
     input logic            [   L1_MISS-1:0] entry_live,
-    input logic            [   L1_MISS-1:0] stage2_alloc,
-    input logic                             stage2_allocates,
     input logic            [ MISS_ID_W-1:0] stage1_next_index,
-    input logic            [ MISS_ID_W-1:0] stage2_alloc_index,
     input logic            [   L1_MISS-1:0] stage1_alloc,
     input logic            [   L1_MISS-1:0] stage1_match,
-    input logic            [   L1_MISS-1:0] predicted_match,
+    input logic            [   L1_MISS-1:0] stage1_dest,
+    input logic            [   L1_MISS-1:0] lookup_match,
+    input logic                             lookup_same_stage1,
     input logic            [     TAG_W-1:0] stage1_tag,
     input sst_attr_t                        stage1_attr,
-    input sst_attr_t                        tag_attr          [ N_TAGS],
+    input sst_attr_t       [    N_TAGS-1:0] tag_attr,
     input logic                             stage1_matched,
     input logic                             stage1_has_free,
-    input logic                             stage2_valid,
-    input logic            [   L1_MISS-1:0] stage2_dest,
+    input logic            [L1_ENTRIES-1:0] array_valid,
+    input logic            [     VPN_W-1:0] array_vpn         [L1_ENTRIES],
+    input sst_level_e                       array_level       [L1_ENTRIES],
+    input logic                             array_virt        [L1_ENTRIES],
+    input sst_mode_e                        array_s1_mode     [L1_ENTRIES],
+    input sst_mode_e                        array_g_mode      [L1_ENTRIES],
+    input logic            [    VMID_W-1:0] array_vmid        [L1_ENTRIES],
+    input logic            [    ASID_W-1:0] array_asid        [L1_ENTRIES],
+    input sst_perm_t                        array_s1_perm     [L1_ENTRIES],
+    input logic                             fill_replace,
+    input logic            [     VPN_W-1:0] fill_vpn,
+    input sst_ctx_t                         fill_ctx,
     input logic            [  N_SLICES-1:0] port_valid,
     input logic            [   L1_MISS-1:0] entry_present,
     input logic            [   L1_MISS-1:0] entry_queued,
@@ -91,6 +107,33 @@ module sst_l1_tlb_checker
     @(posedge clk) disable iff (!rst_n)
     stage1_valid |-> stage1_any_hit == (|stage1_hit));
 
+  // The slow-miss summary registered in the request cycle agrees with the
+  // selected entry checked in the response cycle with the same enable, so
+  // hit, fault and miss come from one entry.
+  sst_ctx_t   stage1_host_ctx;
+  sst_fault_e stage1_verdict;
+  logic       stage1_slow_expected;
+  logic       stage1_ad_enable;
+
+  always_ff @(posedge clk) begin
+    if (lookup_accept) stage1_ad_enable <= cfg.hw_ad_enable;
+  end
+
+  always_comb begin
+    stage1_host_ctx = stage1_ctx;
+    stage1_host_ctx.virt = 1'b0;
+    stage1_verdict = sst_check_access(stage1_attr, stage1_ctx, stage1_leaf);
+    stage1_slow_expected = stage1_verdict != FAULT_PAGE &&
+        (stage1_ad_enable || sst_ad_ok(stage1_attr.access, stage1_host_ctx, stage1_leaf)) &&
+        (stage1_verdict == FAULT_GUEST_PAGE ||
+         !sst_ad_ok(stage1_attr.access, stage1_ctx, stage1_leaf));
+  end
+
+  a_slow_summary :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    stage1_valid && stage1_any_hit |-> stage1_slow_hit == stage1_slow_expected);
+
   if (L1_ID % 2 == 0) begin : g_instruction
     a_fetch_only :
     assert property (
@@ -104,20 +147,36 @@ module sst_l1_tlb_checker
   a_single_queue_match :
   assert property (@(posedge clk) disable iff (!rst_n) stage1_valid |-> $onehot0(stage1_match));
 
-  a_slow_miss_placed :
-  assert property (@(posedge clk) disable iff (!rst_n) stage2_valid |-> $onehot(stage2_dest));
-
   // the fast request relies on these summaries registered a cycle ahead
   a_match_summary :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     stage1_valid |-> stage1_matched == (|stage1_match));
 
-  // the drain takes the joining entry from the vector predicted a cycle ahead
+  // The queue takes the match from the vector predicted a cycle ahead. It is
+  // checked here against the live entries that matched in the request cycle
+  // and the entry that the request ahead was placed in.
+  logic [L1_MISS-1:0] lookup_match_q;
+  logic               lookup_same_stage1_q;
+  logic [L1_MISS-1:0] stage1_dest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_match_q       <= '0;
+      lookup_same_stage1_q <= 1'b0;
+      stage1_dest_q        <= '0;
+    end else begin
+      lookup_match_q       <= lookup_match;
+      lookup_same_stage1_q <= lookup_same_stage1;
+      stage1_dest_q        <= stage1_dest;
+    end
+  end
+
   a_match_predicted :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    stage1_valid |-> predicted_match == stage1_match);
+    stage1_valid |-> stage1_match
+        == (entry_live & (lookup_match_q | (lookup_same_stage1_q ? stage1_dest_q : '0))));
 
   // one-hot copy of the queued state read by the slice ports
   a_queued_copy :
@@ -130,10 +189,9 @@ module sst_l1_tlb_checker
     @(posedge clk) disable iff (!rst_n)
     stage1_valid |-> tag_attr[stage1_tag] == stage1_attr);
 
-  // entries left for the plain miss after the slow miss is placed
   logic [L1_MISS-1:0] stage1_free;
 
-  assign stage1_free = ~entry_live & ~stage2_alloc;
+  assign stage1_free = ~entry_live;
 
   a_free_summary :
   assert property (@(posedge clk) disable iff (!rst_n) stage1_has_free == (|stage1_free));
@@ -142,19 +200,11 @@ module sst_l1_tlb_checker
 
   assign alloc_in_free = $onehot0(stage1_alloc) && (stage1_alloc & ~stage1_free) == '0;
 
-  a_slow_alloc_summary :
-  assert property (@(posedge clk) disable iff (!rst_n) stage2_allocates == (|stage2_alloc));
-
   // the entry numbers presented by new misses are registered a cycle ahead
   a_plain_miss_index :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     |stage1_alloc |-> stage1_alloc == {{(L1_MISS - 1) {1'b0}}, 1'b1} << stage1_next_index);
-
-  a_slow_miss_index :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    |stage2_alloc |-> stage2_alloc == {{(L1_MISS - 1) {1'b0}}, 1'b1} << stage2_alloc_index);
 
   a_plain_miss_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_in_free);
@@ -263,6 +313,49 @@ module sst_l1_tlb_checker
   end
 
   // ---------------------------------------------------------------------------
+  // Array copies
+  // ---------------------------------------------------------------------------
+  // In the cycle after a slow-miss fill is written, at most one valid entry
+  // matches the filled page and context as a lookup of that page would
+  // (VPN under the entry's page size, virt, both modes, VMID, and ASID or
+  // the global bit). It also holds with a flash in the fill cycle.
+  logic                      replace_fill_q;
+  logic     [     VPN_W-1:0] replace_vpn_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // table roots are not part of an L1 tag
+  sst_ctx_t                  replace_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [L1_ENTRIES-1:0] replace_copies;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_fill_q <= 1'b0;
+    end else begin
+      replace_fill_q <= fill_valid && fill_replace;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid && fill_replace) begin
+      replace_vpn_q <= fill_vpn;
+      replace_ctx_q <= sst_ctx_normalize(fill_ctx);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < L1_ENTRIES; entry++) begin
+      replace_copies[entry] = array_valid[entry]
+          && ((array_vpn[entry] ^ replace_vpn_q) & sst_page_mask(array_level[entry])) == '0 &&
+          array_virt[entry] == replace_ctx_q.virt && array_s1_mode[entry] == replace_ctx_q.s1_mode
+          && array_g_mode[entry] == replace_ctx_q.g_mode && array_vmid[entry] ==
+          replace_ctx_q.vmid && (array_asid[entry] == replace_ctx_q.asid || array_s1_perm[entry].g);
+    end
+  end
+
+  a_one_copy_after_replace :
+  assert property (@(posedge clk) disable iff (!rst_n) replace_fill_q |-> $onehot0(replace_copies));
+
+  // ---------------------------------------------------------------------------
   // Walk epochs
   // ---------------------------------------------------------------------------
   a_dropped_not_filled :
@@ -315,23 +408,36 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .stage1_valid      (stage1_valid_q),
     .stage1_hit        (stage1_hit),
     .stage1_any_hit    (stage1_any_hit),
+    .stage1_slow_hit   (stage1_slow_hit_q),
+    .cfg               (cfg),
+    .stage1_ctx        (stage1_ctx_q),
+    .stage1_leaf       (stage1_leaf),
     .entry_live        (u_miss_queue.live),
-    .stage2_alloc      (u_miss_queue.stage2_alloc),
-    .stage2_allocates  (u_miss_queue.stage2_allocates_q),
     .stage1_next_index (u_miss_queue.stage1_next_index_q),
-    .stage2_alloc_index(u_miss_queue.stage2_alloc_index_q),
     .stage1_alloc      (u_miss_queue.stage1_alloc),
     .stage1_match      (u_miss_queue.stage1_match),
-    .predicted_match   (u_miss_queue.stage1_match_q),
+    .stage1_dest       (u_miss_queue.stage1_dest),
+    .lookup_match      (u_miss_queue.match0),
+    .lookup_same_stage1(u_miss_queue.same_stage1),
     .stage1_tag        (stage1_tag_q),
     .stage1_attr       (stage1_attr_q),
     .tag_attr          (u_miss_queue.tag_attr_q),
     .stage1_matched    (u_miss_queue.stage1_matched_q),
     .stage1_has_free   (u_miss_queue.stage1_has_free_q),
-    .stage2_valid      (u_miss_queue.stage2_valid_q),
-    .stage2_dest       (u_miss_queue.stage2_dest),
-    .port_valid        (u_miss_queue.port_valid_q),
-    .entry_present     (u_miss_queue.entry_present),
+    .array_valid       (u_array.valid_q),
+    .array_vpn         (u_array.vpn_q),
+    .array_level       (u_array.level_q),
+    .array_virt        (u_array.virt_q),
+    .array_s1_mode     (u_array.s1_mode_q),
+    .array_g_mode      (u_array.g_mode_q),
+    .array_vmid        (u_array.vmid_q),
+    .array_asid        (u_array.asid_q),
+    .array_s1_perm     (u_array.s1_perm_q),
+    .fill_replace      (fill_replace),
+    .fill_vpn          (fill_vpn),
+    .fill_ctx          (fill_ctx),
+    .port_valid        (u_miss_queue.port_valid),
+    .entry_present     (u_miss_queue.present),
     .entry_queued      (u_miss_queue.queued_q),
     .entry_queued_state(u_miss_queue.queued),
     .holder_send       (u_miss_queue.holder_send),
@@ -339,5 +445,5 @@ bind sst_l1_tlb sst_l1_tlb_checker #(
     .drain_valid       (u_miss_queue.drain_valid),
     .drain_drop        (u_miss_queue.drain_drop),
     .drain_cpl_valid   (u_miss_queue.drain_cpl_valid),
-    .fill_valid        (u_miss_queue.fill_valid)
+    .fill_valid        (fill_valid)
 );

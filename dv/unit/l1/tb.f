@@ -2,6 +2,8 @@ rtl/pkg/sst_pkg.sv
 rtl/common/sst_rr_arbiter.sv
 rtl/ring/sst_walk_epoch.sv
 rtl/l1/sst_l1_array.sv
+rtl/l1/sst_l1_miss_ports.sv
+rtl/l1/sst_l1_miss_drain.sv
 rtl/l1/sst_l1_miss_queue.sv
 rtl/l1/sst_l1_tlb.sv
 rtl/l1/sst_l1_tlb_checker.sv

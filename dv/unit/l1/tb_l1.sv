@@ -127,12 +127,13 @@ module tb_l1
     bit               hit;
     model_entry_t     hit_entry;
     bit               hit_may_drop;
+    bit               ad_enable;
     longint           cycle;
   } pending_t;
 
   typedef struct {
     bit               idle;
-    logic [ VA_W-1:0] va;
+    logic [VA_W-1:0]  va;
     sst_attr_t        attr;
     sst_ctx_t         ctx;
     bit               pin;
@@ -175,6 +176,7 @@ module tb_l1
   longint tag_join_min[N_TAGS];
   longint tag_join_max[N_TAGS];
   longint tag_cycle[N_TAGS];
+  bit tag_slow[N_TAGS];
 
   pending_t pending_q;
   pending_t pending_now;
@@ -240,10 +242,19 @@ module tb_l1
   int cover_full;
   int cover_drain_join;
   int cover_guest_ad;
-  int cover_slow_keep;
   int cover_slow_drain_join;
+  int cover_slow_fast;
+  int cover_request_drain_store;
+  int cover_in_place;
+  int cover_slow_ad_disabled;
+  int cover_dirty_fault_hit;
+  int cover_switch_outstanding;
+  int copies_max;
+  bit copy_watch;
+  int dirty_pages[2];
   int cover_plain_drain_join;
   sst_fault_e plain_join_verdict;
+  sst_fault_e slow_join_verdict;
   int cover_fast_blocked;
   int cover_presented;
   int cover_requeue_slow;
@@ -667,14 +678,17 @@ module tb_l1
       return;
     end
 
-    // 0 plain miss, 1 hit, 2 page fault, 3 miss path from a hit
+    // 0 plain miss, 1 hit, 2 page fault, 3 miss path from a hit. The A/D
+    // enable counts as sampled in the request cycle, and without hardware
+    // updates a missing VS-stage D faults ahead of a G-stage denial.
     kind = 0;
     if (p.hit) begin
       sst_fault_e verdict;
       verdict = model_verdict(p.attr, p.ctx, p.hit_entry.leaf);
       if (verdict == FAULT_PAGE) kind = 2;
+      else if (!p.ad_enable && !s1_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = 2;
       else if (verdict == FAULT_GUEST_PAGE) kind = 3;
-      else if (!s1_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = cfg.hw_ad_enable ? 3 : 2;
+      else if (!s1_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = 3;
       else if (!g_ad_pass(p.attr.access, p.ctx, p.hit_entry.leaf)) kind = 3;
       else kind = 1;
     end
@@ -711,6 +725,11 @@ module tb_l1
         end
         tag_busy[p.tag] = 1'b0;
         cover_fault_hit++;
+        if (p.attr.access == ACCESS_STORE && !p.ad_enable && model_verdict(
+                p.attr, p.ctx, p.hit_entry.leaf
+            ) == FAULT_NONE) begin
+          cover_dirty_fault_hit++;
+        end
         cover_hit_run++;
         return;
       end
@@ -741,13 +760,15 @@ module tb_l1
 
     cover_miss++;
     if (slow_possible) cover_slow++;
+    if (slow_possible && !p.ad_enable) cover_slow_ad_disabled++;
     tag_attr[p.tag]     = p.attr;
     tag_cycle[p.tag]    = p.cycle;
+    tag_slow[p.tag]     = slow_possible;
 
-    // A plain miss joins in its response cycle and a slow miss a cycle later.
-    // Either is drained with the others from its join cycle on.
-    tag_join_min[p.tag] = plain_possible ? cycle : cycle + 1;
-    tag_join_max[p.tag] = slow_possible ? cycle + 1 : cycle;
+    // Plain and slow misses join in their response cycle and are drained
+    // with the others from then on.
+    tag_join_min[p.tag] = cycle;
+    tag_join_max[p.tag] = cycle;
     if (group_index >= 0) begin
       groups[group_index].waiters[p.tag] = 1'b1;
       cover_join++;
@@ -760,8 +781,8 @@ module tb_l1
       group.waiters[p.tag] = 1'b1;
       group.entry          = -1;
       group.awaiting       = 1'b1;
-      group.eligible_min   = plain_possible ? cycle : cycle + 1;
-      group.eligible_max   = cycle + 1;
+      group.eligible_min   = cycle;
+      group.eligible_max   = cycle;
       group.seq            = group_seq++;
       group.first_eligible = group.eligible_min;
       group.shown          = 1'b0;
@@ -778,8 +799,8 @@ module tb_l1
       if (groups.size() == L1_MISS - 1) cover_full++;
       if (order_watch && p.vpn == watch_place_vpn) watch_place_cycle = cycle;
 
-      // a plain miss with nothing queued for its slice is presented at once
-      if (plain_possible && !slow_possible) begin
+      // a new miss with nothing queued for its slice is presented at once
+      begin
         bit blocked;
         bit unsure;
         blocked = 1'b0;
@@ -794,16 +815,17 @@ module tb_l1
           if (!l1_xbar_req_valid[group.slice] || l1_xbar_req[group.slice].vpn != p.vpn
               || l1_xbar_req[group.slice].ctx != p.ctx
               || l1_xbar_req[group.slice].attr != p.attr) begin
-            fail($sformatf(
-                 "plain miss not presented on slice %0d in the response cycle", group.slice));
+            fail($sformatf("new miss not presented on slice %0d in the response cycle", group.slice
+                 ));
           end
           cover_fast++;
+          if (slow_possible) cover_slow_fast++;
         end
 
         // an older miss already queued for the slice goes first
         if (blocked && l1_xbar_req_valid[group.slice] && l1_xbar_req[group.slice].vpn == p.vpn
             && l1_xbar_req[group.slice].ctx == p.ctx) begin
-          fail($sformatf("plain miss presented ahead of a queued miss on slice %0d", group.slice));
+          fail($sformatf("new miss presented ahead of a queued miss on slice %0d", group.slice));
         end
         if (blocked) cover_fast_blocked++;
       end
@@ -830,6 +852,7 @@ module tb_l1
     pending_now.cycle         = cycle;
     pending_now.hit           = 1'b0;
     pending_now.hit_may_drop  = 1'b0;
+    pending_now.ad_enable     = cfg.hw_ad_enable;
     if (budget_arm) begin
       budget_tag       = int'(core_l1_req.tag);
       budget_tag_cycle = cycle;
@@ -866,11 +889,8 @@ module tb_l1
       index = group_find(l1_xbar_req[slice].vpn, l1_xbar_req[slice].ctx);
       if (index < 0 || !groups[index].awaiting || groups[index].shown) continue;
       groups[index].shown = 1'b1;
-      shown_q.push_back('{
-          seq: groups[index].seq,
-          slice: SLICE_ID_W'(slice),
-          bound: (cycle == groups[index].first_eligible) ? cycle : cycle - 1
-      });
+      shown_q.push_back('{seq: groups[index].seq, slice: SLICE_ID_W'(slice),
+                        bound: (cycle == groups[index].first_eligible) ? cycle : cycle - 1});
     end
   endtask
 
@@ -978,10 +998,10 @@ module tb_l1
         groups[index].sent = 1'b0;
         if (xbar_l1_land[entry].retry) begin
           if (order_watch) retry_land_cycle = cycle;
-          groups[index].awaiting     = 1'b1;
-          groups[index].eligible_min = cycle + 1;
-          groups[index].eligible_max = cycle + 1;
-          groups[index].shown        = 1'b0;
+          groups[index].awaiting       = 1'b1;
+          groups[index].eligible_min   = cycle + 1;
+          groups[index].eligible_max   = cycle + 1;
+          groups[index].shown          = 1'b0;
           groups[index].first_eligible = cycle + 1;
           cover_land_retry++;
         end else begin
@@ -1031,8 +1051,8 @@ module tb_l1
     bit                       dropped;
     drained_install = 1'b0;
     cpl_due         = 1'b0;
-    if (!dut.u_miss_queue.drain_valid) return;
-    entry = int'(dut.u_miss_queue.drain_index);
+    if (!dut.u_miss_queue.u_drain.drain_valid) return;
+    entry = int'(dut.u_miss_queue.u_drain.drain_index);
     index = group_of_entry(entry);
     if (index < 0 || !groups[index].landed) fail($sformatf("drain of entry %0d not landed", entry));
     result = groups[index].result;
@@ -1043,11 +1063,6 @@ module tb_l1
     for (int tag = 0; tag < N_TAGS; tag++) begin
       verdicts[tag] = FAULT_NONE;
       if (groups[index].waiters[tag] && tag_join_min[tag] >= cycle) cover_drain_join++;
-      if (groups[index].waiters[tag] && tag_join_min[tag] > cycle) cover_slow_keep++;
-      if (groups[index].waiters[tag] && tag_join_min[tag] == cycle
-          && tag_join_min[tag] > tag_cycle[tag] + 1) begin
-        cover_slow_drain_join++;
-      end
 
       // Where the model cannot tell the plain path from the slow one, the
       // drain of the plain join cycle may complete the request or keep it.
@@ -1058,8 +1073,9 @@ module tb_l1
           verdicts[tag] = walk_fault_verdict(tag_attr[tag], groups[index].ctx, result);
         end else begin
           verdicts[tag] = model_verdict(tag_attr[tag], groups[index].ctx, result.leaf);
-          if (verdicts[tag] == FAULT_GUEST_PAGE && !cfg.hw_ad_enable
-              && !s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf)) begin
+          if (verdicts[tag] == FAULT_GUEST_PAGE && !cfg.hw_ad_enable && !s1_ad_pass(
+                  tag_attr[tag].access, groups[index].ctx, result.leaf
+              )) begin
             verdicts[tag] = FAULT_PAGE;
           end else if (verdicts[tag] == FAULT_NONE) begin
             bit s1_pass;
@@ -1082,15 +1098,23 @@ module tb_l1
     end
     // The drain picks among the tags that may complete, and the completion
     // port must then present exactly that choice in the next cycle.
-    actual = dut.u_miss_queue.drain_cpl_valid ? dut.u_miss_queue.drain_cpl.tags : '0;
+    actual = dut.u_miss_queue.u_drain.drain_cpl_valid ? dut.u_miss_queue.u_drain.drain_cpl.tags : '0;
     for (int tag = 0; tag < N_TAGS; tag++) begin
       if (must[tag] && tag_join_max[tag] == cycle && tag_join_max[tag] == tag_cycle[tag] + 1) begin
         if (!actual[tag]) begin
-          fail($sformatf("plain miss of tag %0d joined in the drain cycle and was not completed",
-                         tag));
+          fail($sformatf(
+               "%s miss of tag %0d joined in the drain cycle and was not completed",
+               tag_slow[tag] ? "slow" : "plain",
+               tag
+               ));
         end
-        plain_join_verdict = verdicts[tag];
-        cover_plain_drain_join++;
+        if (tag_slow[tag]) begin
+          slow_join_verdict = verdicts[tag];
+          cover_slow_drain_join++;
+        end else begin
+          plain_join_verdict = verdicts[tag];
+          cover_plain_drain_join++;
+        end
       end
     end
     if ((actual & ~may) != '0 || (must & ~actual) != '0) begin
@@ -1114,6 +1138,9 @@ module tb_l1
               pending_now.hit_entry, drained_entry
           ) || loose)) begin
         pending_now.hit_may_drop = 1'b1;
+        if (pending_now.attr.access == ACCESS_STORE && pending_now.vpn == groups[index].vpn) begin
+          cover_request_drain_store++;
+        end
       end
     end
     groups[index].waiters = groups[index].waiters & ~actual;
@@ -1149,7 +1176,7 @@ module tb_l1
     longint release_cycle;
     arriving = ring_l1_msg_valid && fence_covers(ring_l1_msg.fence, groups[index].identity);
     drop     = groups[index].covered || groups[index].lost || arriving;
-    if (dut.u_miss_queue.drain_drop !== drop) begin
+    if (dut.u_miss_queue.u_drain.drain_drop !== drop) begin
       fail($sformatf(
            "drain of vpn %h %s, the model %s it",
            groups[index].vpn,
@@ -1162,7 +1189,7 @@ module tb_l1
       if (groups[index].watched != '0) cover_keep_watched++;
       return;
     end
-    if (dut.u_miss_queue.drain_cpl_valid) fail("completion from a dropped result");
+    if (dut.u_miss_queue.u_drain.drain_cpl_valid) fail("completion from a dropped result");
 
     hold = -1;
     for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
@@ -1182,8 +1209,8 @@ module tb_l1
     else if (groups[index].result.fault != FAULT_NONE) cover_drop_fault++;
     else cover_drop_later++;
 
-    groups[index].landed       = 1'b0;
-    groups[index].awaiting     = 1'b1;
+    groups[index].landed         = 1'b0;
+    groups[index].awaiting       = 1'b1;
     groups[index].eligible_min   = release_cycle + 1;
     groups[index].eligible_max   = release_cycle + 1;
     groups[index].shown          = 1'b0;
@@ -1559,6 +1586,45 @@ module tb_l1
   endtask
 
   // ===========================================================================
+  // Array copies
+  // ===========================================================================
+  // Valid DUT entries that a lookup of the page would hit, read from the
+  // array flops.
+  function automatic int dut_copies(int map_index);
+    logic     [VPN_W-1:0] vpn;
+    sst_ctx_t             ctx;
+    int                   count;
+    vpn   = maps[map_index].base + maps[map_index].offsets[0];
+    ctx   = model_normalize(contexts[maps[map_index].context_index]);
+    count = 0;
+    for (int entry = 0; entry < L1_ENTRIES; entry++) begin
+      if (dut.u_array.valid_q[entry] && dut.u_array.virt_q[entry] == ctx.virt
+          && dut.u_array.s1_mode_q[entry] == ctx.s1_mode
+          && dut.u_array.g_mode_q[entry] == ctx.g_mode && dut.u_array.vmid_q[entry] == ctx.vmid
+          && (dut.u_array.asid_q[entry] == ctx.asid || dut.u_array.s1_perm_q[entry].g)
+          && page_of(
+              dut.u_array.vpn_q[entry], dut.u_array.level_q[entry]
+          ) == page_of(
+              vpn, dut.u_array.level_q[entry]
+          )) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic check_copies();
+    if (dut.u_array.fill_valid && dut.u_array.fill_in_place) cover_in_place++;
+    if (!copy_watch) return;
+    foreach (dirty_pages[index]) begin
+      int copies;
+      copies = dut_copies(dirty_pages[index]);
+      if (copies > copies_max) copies_max = copies;
+      if (copies > 1) fail($sformatf("array holds %0d copies of page %0d", copies, index));
+    end
+  endtask
+
+  // ===========================================================================
   // Per-cycle model
   // ===========================================================================
   bit ready_before;
@@ -1585,6 +1651,7 @@ module tb_l1
       observe_landings();
       check_presentations();
       check_bounds();
+      check_copies();
       pending_q = pending_now;
       plan_next();
     end
@@ -1703,6 +1770,45 @@ module tb_l1
     wait_retired(200);
   endtask
 
+  // Clears D of a dirty-test page in its own stage and removes the page from
+  // the L1, so that a load installs it again with D clear.
+  task automatic reset_dirty(int map_index);
+    sst_fence_t fence;
+    sst_ctx_t   ctx;
+    ctx   = model_normalize(contexts[maps[map_index].context_index]);
+    fence = '0;
+    if (map_index == special_keeper) begin
+      maps[map_index].s1_perm.d = 1'b0;
+      fence.kind = FENCE_VS_ALL;
+    end else begin
+      maps[map_index].g_perm.d = 1'b0;
+      fence.kind = FENCE_G_VMID;
+    end
+    fence.virt = ctx.virt;
+    fence.vmid = ctx.vmid;
+    fence_q.push_back(fence);
+    repeat (2) @(negedge clk);
+    wait_retired(200);
+    directed_q.push_back(request_to(map_index, 0, ACCESS_LOAD, PRIV_S));
+    wait_idle(300);
+  endtask
+
+  // runs the queued requests to the end, toggling the A/D enable at random
+  task automatic run_switching(int toggle_pct, int limit);
+    int waited;
+    waited = 0;
+    while ((directed_q.size() > 0 || groups.size() > 0) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+      if ($urandom_range(0, 99) < toggle_pct) begin
+        cfg.hw_ad_enable = !cfg.hw_ad_enable;
+        if (groups.size() > 0) cover_switch_outstanding++;
+      end
+    end
+    cfg.hw_ad_enable = 1'b1;
+    wait_idle(limit);
+  endtask
+
   task automatic expect_status(directed_t item, bit present, string name);
     logic               [$bits(sst_ctx_t)+VPN_W-1:0] key;
     sst_lookup_status_e                              status;
@@ -1815,6 +1921,7 @@ module tb_l1
       end
     end
     if (special_stay < 0) fail("no page on the slice of the G-stage fault page");
+    dirty_pages = '{special_keeper, special_g_dirty};
     maps[special_stay].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 0, d: 0};
 
     // bulk pages to force replacement
@@ -2203,17 +2310,88 @@ module tb_l1
       fail("first-stage check on a final G-stage fault not reached");
     end
 
-    // stores keep hitting a D-clear entry while the miss that sets D drains
-    directed_q.push_back(request_to(special_keeper, 0, ACCESS_LOAD, PRIV_S));
-    wait_idle(300);
-    delay_min = 6;
-    delay_max = 6;
-    for (int count = 0; count < 12; count++) begin
-      directed_q.push_back(request_to(special_keeper, 0, ACCESS_STORE, PRIV_S));
+    // A store that hits a D-clear entry and whose response cycle is the drain
+    // cycle of the miss entry it joins completes in that drain. Stores keep
+    // hitting the entry every cycle while the miss that sets D drains.
+    begin
+      int reached;
+      reached = cover_slow_drain_join;
+      directed_q.push_back(request_to(special_keeper, 0, ACCESS_LOAD, PRIV_S));
+      wait_idle(300);
+      delay_min = 6;
+      delay_max = 6;
+      for (int count = 0; count < 12; count++) begin
+        directed_q.push_back(request_to(special_keeper, 0, ACCESS_STORE, PRIV_S));
+      end
+      wait_idle(300);
+      if (!INSTRUCTION && cover_slow_drain_join == reached) begin
+        $display("DIRECTED l1_slow_join_in_drain: FAIL, no slow miss joined in a drain cycle");
+        case_failures++;
+      end else if (!INSTRUCTION && slow_join_verdict != FAULT_NONE) begin
+        $display("DIRECTED l1_slow_join_in_drain: FAIL, joiner completed with %s",
+                 slow_join_verdict.name());
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_slow_join_in_drain: ok");
+      end
     end
-    wait_idle(300);
-    if (!INSTRUCTION && cover_slow_keep == 0)
-      fail("miss path answer in the drain cycle not reached");
+
+    // Stores to a page held with D clear and then with D set, in each stage.
+    // The gap is swept so that the drain of the page falls in the request
+    // cycle of one of the stores, and the array must hold one copy of it.
+    if (!INSTRUCTION) begin
+      int reached_drain;
+      int reached_place;
+      reached_drain = cover_request_drain_store;
+      reached_place = cover_in_place;
+      copy_watch    = 1'b1;
+      set_quiet_slices();
+      foreach (dirty_pages[page]) begin
+        for (int gap = 0; gap < 8; gap++) begin
+          directed_t store;
+          store = request_to(dirty_pages[page], 0, ACCESS_STORE, PRIV_S);
+          reset_dirty(dirty_pages[page]);
+          directed_q.push_back(store);
+          repeat (gap) directed_q.push_back(idle_cycle());
+          repeat (6) directed_q.push_back(store);
+          wait_idle(300);
+          directed_q.push_back(store);
+          wait_idle(300);
+          expect_status(store, 1'b1, "store after D was set");
+        end
+      end
+      if (cover_request_drain_store == reached_drain || cover_in_place == reached_place) begin
+        $display("DIRECTED l1_store_dirty_drain_in_request: FAIL, drains %0d, in-place fills %0d",
+                 cover_request_drain_store - reached_drain, cover_in_place - reached_place);
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_store_dirty_drain_in_request: ok, %0d drains, %0d in-place fills",
+                 cover_request_drain_store - reached_drain, cover_in_place - reached_place);
+      end
+
+      // a long store stream to each page, D cleared again every round
+      reached_place = cover_in_place;
+      delay_min     = SLICE_HIT_DELAY;
+      delay_max     = 12;
+      for (int round = 0; round < 12; round++) begin
+        foreach (dirty_pages[page]) reset_dirty(dirty_pages[page]);
+        for (int count = 0; count < 60; count++) begin
+          directed_q.push_back(request_to(dirty_pages[count%2], 0, ACCESS_STORE, PRIV_S));
+          repeat ($urandom_range(0, 2)) directed_q.push_back(idle_cycle());
+        end
+        wait_idle(2000);
+      end
+      set_quiet_slices();
+      if (cover_in_place - reached_place < 24 || copies_max > 1) begin
+        $display("DIRECTED l1_store_stream_one_copy: FAIL, %0d in-place fills, at most %0d copies",
+                 cover_in_place - reached_place, copies_max);
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_store_stream_one_copy: ok, %0d in-place fills, at most %0d copy",
+                 cover_in_place - reached_place, copies_max);
+      end
+      copy_watch = 1'b0;
+    end
 
     // A/D clear with hardware update disabled
     cfg.hw_ad_enable = 1'b0;
@@ -2227,6 +2405,66 @@ module tb_l1
       fail("G-stage A/D fault with hardware update disabled not reached");
     end
     cfg.hw_ad_enable = 1'b1;
+
+    // Stores to pages held with D clear in each stage while hardware A/D
+    // updates are disabled. A VS-stage D clear is a page fault on the hit
+    // channel, and a G-stage D clear takes the miss path and completes with
+    // the guest-page fault. Then the enable is switched under store traffic.
+    if (!INSTRUCTION) begin
+      int reached_fault;
+      int reached_guest;
+      int reached_slow;
+      directed_t keeper_store;
+      keeper_store  = request_to(special_keeper, 0, ACCESS_STORE, PRIV_S);
+      reached_fault = cover_dirty_fault_hit;
+      reached_guest = cover_guest_ad;
+      reached_slow  = cover_slow_ad_disabled;
+      set_quiet_slices();
+      foreach (dirty_pages[page]) reset_dirty(dirty_pages[page]);
+      cfg.hw_ad_enable = 1'b0;
+      repeat (2) @(negedge clk);
+      directed_q.push_back(keeper_store);
+      directed_q.push_back(request_to(special_g_dirty, 0, ACCESS_STORE, PRIV_S));
+      wait_idle(300);
+      cfg.hw_ad_enable = 1'b1;
+      if (cover_dirty_fault_hit == reached_fault || cover_guest_ad == reached_guest
+          || cover_slow_ad_disabled == reached_slow) begin
+        $display("DIRECTED l1_store_dirty_ad_disabled: FAIL, hit faults %0d, guest faults %0d",
+                 cover_dirty_fault_hit - reached_fault, cover_guest_ad - reached_guest);
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_store_dirty_ad_disabled: ok");
+      end
+
+      reached_slow = cover_switch_outstanding;
+      delay_min    = SLICE_HIT_DELAY;
+      delay_max    = 10;
+      for (int round = 0; round < 20; round++) begin
+        foreach (dirty_pages[page]) reset_dirty(dirty_pages[page]);
+        for (int count = 0; count < 40; count++) begin
+          directed_q.push_back(request_to(
+                               dirty_pages[$urandom_range(
+                                   0, 1
+                               )],
+                               0,
+                               ($urandom_range(
+                                   0, 3
+                               ) == 0) ? ACCESS_LOAD : ACCESS_STORE,
+                               PRIV_S
+                               ));
+          repeat ($urandom_range(0, 1)) directed_q.push_back(idle_cycle());
+        end
+        run_switching(15, 3000);
+      end
+      set_quiet_slices();
+      if (cover_switch_outstanding == reached_slow) begin
+        $display("DIRECTED l1_ad_enable_switch_under_stores: FAIL, no switch with a miss pending");
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_ad_enable_switch_under_stores: ok, %0d switches with misses pending",
+                 cover_switch_outstanding - reached_slow);
+      end
+    end
 
     // every invalidation type against a warm array
     for (int kind = 0; kind < 7; kind++) begin
@@ -2313,8 +2551,8 @@ module tb_l1
     rst_n = 1'b1;
     wait_idle(100);
 
-    // An L2 hit after an L1 hit that fails only its G-stage permission takes
-    // one cycle more than a plain miss, so 7 cycles with an idle slice.
+    // An L2 hit after an L1 hit that fails only its G-stage permission leaves
+    // with the plain misses, so it takes 6 cycles with an idle slice.
     set_quiet_slices();
     directed_q.push_back(request_to(special_guest, 0, ACCESS_LOAD, PRIV_S));
     wait_idle(300);
@@ -2324,8 +2562,8 @@ module tb_l1
     directed_q.push_back(request_to(special_guest, 0, ACCESS_STORE, PRIV_S));
     wait_idle(300);
     budget_cycles = 6;
-    if (budget_seen != 7) begin
-      $display("DIRECTED l1_slow_miss_idle_budget: FAIL, completed after %0d cycles, expected 7",
+    if (budget_seen != 6) begin
+      $display("DIRECTED l1_slow_miss_idle_budget: FAIL, completed after %0d cycles, expected 6",
                budget_seen);
       case_failures++;
     end else begin
@@ -2338,10 +2576,10 @@ module tb_l1
     retry_order_case(2, 3, 1'b1);
 
     // An entry sent again after its drain goes after a slow miss to the same
-    // slice placed in that cycle, which was accepted first. The first request
-    // is denied, so its walk leaves A clear, and the joiner is permitted and
-    // needs A. The gap between the two misses is swept, so that the drain
-    // meets the placement, and the order check above covers the rest.
+    // slice placed in that cycle. The first request is denied, so its walk
+    // leaves A clear, and the joiner is permitted and needs A. The slow miss
+    // follows the joiner, and the gap before them is swept so that the drain
+    // meets its placement. The order check above covers the rest.
     begin
       directed_t slow;
       int        reached;
@@ -2356,8 +2594,8 @@ module tb_l1
         wait_idle(300);
         directed_q.push_back(request_to(special_stay, 0, ACCESS_LOAD, PRIV_U));
         repeat (gap) directed_q.push_back(idle_cycle());
-        directed_q.push_back(slow);
         directed_q.push_back(request_to(special_stay, 0, ACCESS_LOAD, PRIV_S));
+        directed_q.push_back(slow);
         wait_idle(300);
       end
       if (cover_requeue_slow == reached) begin
@@ -2370,11 +2608,15 @@ module tb_l1
 
     $display("hits %0d (longest run %0d), misses %0d, joins %0d, retries %0d, page faults %0d",
              cover_hit, cover_hit_run_max, cover_miss, cover_join, cover_retry, cover_fault_hit);
-    $display("guest A/D faults %0d, miss path answers in a drain cycle %0d", cover_guest_ad,
-             cover_slow_keep);
-    $display("slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d (slow %0d, plain %0d)",
-             cover_slow, cover_stay, cover_resend, cover_drain_join, cover_slow_drain_join,
-             cover_plain_drain_join);
+    $display(
+        "guest A/D faults %0d, slow misses with updates disabled %0d, D-clear store faults %0d",
+        cover_guest_ad, cover_slow_ad_disabled, cover_dirty_fault_hit);
+    $display("slow misses presented at once %0d, in-place fills %0d", cover_slow_fast,
+             cover_in_place);
+    $display(
+        "slow misses %0d, waiters kept %0d, re-sends %0d, drain joins %0d (slow %0d, plain %0d)",
+        cover_slow, cover_stay, cover_resend, cover_drain_join, cover_slow_drain_join,
+        cover_plain_drain_join);
     $display("fast path %0d, held back %0d", cover_fast, cover_fast_blocked);
     $display("first presentations checked for order %0d", cover_presented);
     $display("guest faults %0d, page faults %0d, walk faults %0d, slice retries %0d",
