@@ -4,7 +4,9 @@ Seedsnipe-TLB design review
 
 The architecture plan was reviewed against the requirements before design
 work. Each finding below is a concrete failing case. Rows R1 to R10 come from
-the first review, and rows S1 to S6 from a second review of the plan. Every finding held for the
+the first review, rows S1 to S6 from a second review of the plan, and rows C1
+and C2 from a review of the change that sends a G-stage denial or a store
+needing D, found on an L1 hit (a slow miss), on the schedule of a plain miss. Every finding held for the
 plan, and the design was changed as stated. The last column names the make
 target or check that covers it (``top-*`` stands for every build the test
 runs on), or says that it is not written yet. Such rows are also in the known
@@ -58,4 +60,16 @@ S5   An A/D exclusive that keeps failing ends in an access     wrong fault      
      fault on a valid PTE.                                                            again later; no fault is reported.                         ``top-*-ad_competitor``
 S6   Round-robin slot admission lets an address fence take     missed target          Slots are granted in order of request arrival, round       ``top-default-ring_admission_order``
      about 73 cycles.                                                                 robin within one cycle.
+C1   Page P sits in two L1 entries, one with D clear and       lost or duplicate      The slow-miss bits are computed per entry beside the       ``unit-l1``
+     one with D set, or a drain rewrites the hit entry         response               tag compare and selected by the same hit vector as the     (``l1_store_dirty_drain_in_request``,
+     between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit.    ``l1_store_stream_one_copy``,
+     registered slow-miss vector says miss while the                                  A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
+     selected entry says hit, so a store gets two                                     rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
+     responses or none, or a store stream adds copies of P.                                                                                      ``a_one_copy_after_replace``
+C2   With hardware A/D updates disabled, a store hits an       hang                   With updates disabled a VS-stage D clear is a page         ``unit-l1``
+     entry with D clear and is sent down the miss path. The                           fault on the hit channel, and a G-stage D clear takes      (``l1_store_dirty_ad_disabled``,
+     walk returns D clear and the L1 sends the store again                            the miss path and completes with the guest-page fault      ``l1_ad_enable_switch_under_stores``),
+     forever.                                                                         and its GPA. The slow-miss bits use the enable of the      ``top-*-regs_hw_ad_disable``,
+                                                                                      lookup cycle, and a drain uses the enable of its own       ``top-*-regs_hw_ad_switch``
+                                                                                      cycle.
 ===  ========================================================  =====================  =========================================================  ==============================

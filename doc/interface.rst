@@ -384,7 +384,9 @@ Status             Final   Given when
 =================  ======  =============================================================
 ``LOOKUP_HIT``     yes     an L1 entry translates the VA and permits the access
 ``LOOKUP_FAULT``   yes     an L1 entry translates the VA and the first stage denies the
-                           access (page fault), or the VA fails the address check below
+                           access (page fault), a store finds D clear in the first stage
+                           while hardware A/D updates are disabled (page fault), or the
+                           VA fails the address check below
 ``LOOKUP_MISS``    no      no L1 entry permits a decision; exactly one completion with
                            this tag follows
 ``LOOKUP_RETRY``   yes     a miss found all four miss entries busy and none for its page;
@@ -401,7 +403,22 @@ translation only) the VA is the guest-physical address and must be below
 A request that hits an entry and fails only its G-stage permission, or a store
 that hits an entry whose D bit is clear in an active stage, is answered
 ``LOOKUP_MISS``. Its completion then carries the guest-page fault with its
-guest-physical address, or the translation after D has been set.
+guest-physical address, or the translation after D has been set. Such a miss
+is placed and sent to the slice in its response cycle, exactly as a request
+that hits no entry, and it has the same latency bounds.
+
+With hardware A/D updates disabled (``HW_AD_EN`` clear in the request's lookup
+cycle) no walk will set D, so a store to an entry with D clear is not sent to
+wait for one. With D clear in the first stage it is answered ``LOOKUP_FAULT``
+with a page fault. With D set in the first stage and clear in the G stage it
+is answered ``LOOKUP_MISS``, because the L1 keeps no guest-physical page, and
+its completion carries the guest-page fault with ``fault_gpa``. A first-stage
+D clear takes precedence over a G-stage denial of the same store.
+
+The fill of such a miss rewrites the L1 entry that the request hit, if that
+entry still holds the page, so the array never gains a second copy of a page
+from a stream of stores. Every fill also removes each entry that one lookup
+could hit together with it, so at most one entry hits any lookup.
 
 Every request gets exactly one final response: a final status on the hit
 channel, or exactly one completion bit after ``LOOKUP_MISS``.
@@ -626,9 +643,11 @@ L2 hit, any traffic        at most 40 cycles when no other request of the same L
 L2 hit, general            at most 40 x (n + 1) cycles, where n is the number of earlier
                            requests of the same L1 waiting for the same slice when the
                            request is sent (n is at most 3)
-L2 hit after a G-stage     one cycle more than the same case as a plain miss
-or D-clear L1 hit
 =========================  ================================================================
+
+A request that hits an L1 entry and is answered ``LOOKUP_MISS`` (a G-stage
+denial or a store that needs D) is an L2 hit on the same terms as a request
+that misses the L1, so the same bounds apply to it.
 
 The idle L2 hit takes the steps below.
 
@@ -713,11 +732,10 @@ Case                                                  Outcome
 two requests of one port to one 4 KiB page and        the second joins the first miss entry; each gets its own
 context                                               verdict
 request to a page whose miss entry has a landed       joins it and completes in that drain, also when the
-response not yet drained                              drain is made in its own response cycle. It is sent
-                                                      again only when it needs an A or D update that the
-                                                      result lacks, when a shootdown drops the result, or
-                                                      when it hit in the L1 and is answered ``LOOKUP_MISS``
-                                                      in the drain cycle.
+response not yet drained                              drain is made in its own response cycle and when it
+                                                      hit in the L1 and is answered ``LOOKUP_MISS``. It is
+                                                      sent again only when it needs an A or D update that
+                                                      the result lacks or when a shootdown drops the result.
 fifth distinct page while four misses are pending     ``LOOKUP_RETRY``
 several misses of one L1 waiting for one slice        sent to the slice in allocation order; a miss answered
                                                       retry, or sent again after its drain, keeps its place,
@@ -737,6 +755,8 @@ L2 lookup in the cycle a fill writes its set          the lookup sees the filled
 two fills of one superpage from different 4 KiB       both may be installed; they hold the same translation
 misses
 L1 lookup in the cycle a fill is written              the lookup may miss and is sent to the L2 again
+store to a D-clear L1 entry in the cycle a fill of    the store is taken as a plain miss, and the array
+the same page is written                              keeps one entry for the page
 walker accesses on one AXI ID                         never more than one outstanding per ID; each walker owns
                                                       one ID for reads and one for its exclusive pair, held
                                                       until the write response
@@ -1397,7 +1417,12 @@ Field                     Effect of a change
                           is correct.
 ``HW_AD_EN``              Takes effect for walks that start after the write. A walk in
                           progress can see either value at its remaining steps. L1
-                          lookups accepted after the write use the new value.
+                          lookups accepted after the write use the new value for their
+                          hit-channel answer. An L1 completion checks its requests with
+                          the value in the cycle it is drained: a request that still
+                          needs A or D completes with the fault when the enable is clear
+                          and is sent again when it is set, so a change in flight never
+                          leaves a request without its response.
 ``LOG_EN``                Gates records as they reach the register block. Records
                           already in the log stay there.
 ``AD_RETRY.LIMIT``        Compared at each failed exclusive write, so a walk in progress

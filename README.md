@@ -47,12 +47,16 @@ is `doc/design_review.rst`, and the register header for software is
 
 - L1 TLB (`rtl/l1`): 48 entries in flops, fully associative, 4 KiB to
   512 GiB pages, one lookup every cycle on every port, VS-stage permission
-  faults on the hit channel, G-stage faults and D-clear stores down the miss
-  path, four miss entries with same-page merging, per-request permission
-  checks at completion. As a ring node it flash-invalidates on arrival (an
-  arriving invalidation wins over a fill in the same cycle) and drops a
-  landed response that an invalidation covered since its send, re-sending
-  after the retire.
+  faults on the hit channel, four miss entries with same-page merging,
+  per-request permission checks at completion. A hit that fails only its
+  G-stage check, or a store that needs D, is found per entry beside the tag
+  compare and leaves on the plain-miss schedule. Its fill rewrites the entry
+  it hit, so a store stream never adds copies of a page. With hardware A/D
+  updates disabled a store to a VS-stage D-clear entry faults on the hit
+  channel, and a G-stage D-clear store completes with its guest-page fault.
+  As a ring node it flash-invalidates on arrival (an arriving invalidation
+  wins over a fill in the same cycle) and drops a landed response that an
+  invalidation covered since its send, re-sending after the retire.
 - Request crossbar (`rtl/xbar`): slice hash on the 2 MiB page and VMID, one
   request port per L1 and slice, a round-robin grant over every L1 in the
   cycle the miss is presented (groups of eight pick their winners while the
@@ -175,10 +179,12 @@ Each unit is synthesized at its default size by `make synth-<unit>` (Yosys
 with ABC to ASAP7 RVT cells, arrays over 4,096 bits in fakeregfile macros)
 and timed by OpenSTA before placement with an ideal clock: setup at the slow
 corner with a 250 ps margin, hold at the slow and fast corners. Unit ports
-carry the unit port budgets of the specification. `make synth-top` maps the
-top with every unit as a black box modelled by its port budgets, and checks
-that every straight connection between units has budgets that add up to the
-period. Slack is in ps and area in um2.
+carry the unit port budgets of the specification. `make synth-l1` also
+prints the generic gates and flops of every module instance, from a separate
+read that keeps the hierarchy. `make synth-top` maps the top with every unit
+as a black box modelled by its port budgets, and checks that every straight
+connection between units has budgets that add up to the period. Slack is in
+ps and area in um2.
 
 | Unit | Cells | Area | Macros | in2reg | reg2reg | reg2out | in2out | Worst hold | Target |
 |------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
@@ -203,11 +209,6 @@ last edit since then aligns three declarations).
 
 Requirement conflicts and misses:
 
-- An L2 hit after an L1 hit with D clear (store) or failing only its
-  G-stage permission takes one cycle more than a plain miss, as the
-  architecture places it, so the specification bounds it at 41 cycles, one
-  over the requirement's 40. The worst measured is 36
-  (`top-slices3-measure_l2_hit_slow`).
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other
   request waiting for the same slice. With one lookup per slice per cycle the
   second to fourth miss of one L1 at one slice can wait longer, and the
@@ -262,13 +263,10 @@ Weaknesses found while testing:
 - When an issuer fences again, every request that still watches its old,
   retired descriptor is dropped, covered or not. This is the specified
   storage rule, and it causes extra walks under heavy fencing.
-- A request that hits in the L1 but must go to the L2 (D clear, or only a
-  G-stage denial) and whose response cycle is the drain cycle of the miss
-  entry it joins is sent to the slice again rather than completed in that
-  drain. Its latency is not measured and may exceed the 41-cycle bound under
-  contention.
-- `rtl/l1/sst_l1_miss_queue.sv` holds about 760 lines, past the split guideline
-  of about 600 lines of logic.
+- The fill of an L1 slow miss rewrites the entry that the miss hit, and the
+  overlap clearing that every fill makes would also leave one copy, so
+  `unit-l1` counts the in-place rewrites but cannot see the loss of either
+  alone.
 - A slice fill whose walk result is found covered late in the cycle still
   writes its way and leaves it invalid, which costs one entry.
 - Registering R and B in the memory port added one cycle to every walk
