@@ -250,7 +250,15 @@ Features and checks not yet done:
   was stopped unfinished with every partition it reached proved equivalent.
   It is listed in `dv/tests/known_failures.txt`.
 
-Failing tests: none known.
+Failing tests:
+
+- `top-default-measure_l2_hit_slow` and `top-slices3-measure_l2_hit_slow`
+  still require exactly 7 cycles for an idle L2 hit after a D-clear or
+  G-stage-only L1 hit and at most 41 under contention. The specification
+  now gives these misses the plain-miss bounds of 6 and 40, and the default
+  build measures 6 in every idle sample, so the test fails its two idle
+  checks until its bounds follow the specification. The slices3 run was not
+  made. Both are listed in `dv/tests/known_failures.txt`.
 
 Weaknesses found while testing:
 
