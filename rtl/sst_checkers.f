@@ -1,4 +1,5 @@
 rtl/l2/sst_l2_slice_checker.sv
+rtl/l2/sst_l2_mshr_checker.sv
 rtl/l2/sst_l2_array_checker.sv
 rtl/xbar/sst_xbar_checker.sv
 rtl/axi/sst_axi_port_checker.sv

@@ -10,5 +10,6 @@ rtl/l2/sst_l2_mshr.sv
 rtl/l2/sst_inval_engine.sv
 rtl/l2/sst_l2_slice.sv
 rtl/l2/sst_l2_slice_checker.sv
+rtl/l2/sst_l2_mshr_checker.sv
 rtl/l2/sst_l2_array_checker.sv
 dv/unit/l2/tb_l2.sv
