@@ -8,10 +8,13 @@
 module sst_shootdown_ring_checker
   import sst_pkg::*;
 #(
-    parameter  int unsigned N_CORES  = 16,
-    parameter  int unsigned N_SLICES = 4,
-    localparam int unsigned N_STAGES = (N_CORES + N_SLICES + 2) / 2,
-    localparam int unsigned N_DONE   = N_SLICES + 1
+    parameter  int unsigned N_CORES      = 16,
+    parameter  int unsigned N_SLICES     = 4,
+    // done latency of slices and pool, and the acknowledgment bound it gives
+    parameter  int unsigned DONE_LATENCY = 3,
+    parameter  int unsigned ACK_BOUND    = 64,
+    localparam int unsigned N_STAGES     = (N_CORES + N_SLICES + 2) / 2,
+    localparam int unsigned N_DONE       = N_SLICES + 1
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -205,6 +208,77 @@ module sst_shootdown_ring_checker
       visited_q <= visited;
       done_q    <= done;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acknowledgment timing
+  // ---------------------------------------------------------------------------
+  // The acknowledgment follows the later of the last done pulse and the lap
+  // end by exactly one cycle. The bound from acceptance is checked only for
+  // fences whose nodes all reported done within DONE_LATENCY of the visit,
+  // because a by-ASID sweep or an A/D write on the bus may take longer.
+  localparam int unsigned VISIT_W = $clog2(DONE_LATENCY + 2);
+  localparam int unsigned AGE_W = $clog2(ACK_BOUND + 2);
+
+  logic [N_CORES-1:0]                            removed_q;
+  logic [N_CORES-1:0]                            late_q;
+  logic [N_CORES-1:0][  AGE_W-1:0]               age_q;
+  logic [N_CORES-1:0][ N_DONE-1:0][VISIT_W-1:0]  visit_age_q;
+
+  for (genvar core = 0; core < N_CORES; core++) begin : g_timing
+    logic removed_now;
+    logic late_now;
+
+    always_comb begin
+      removed_now = 1'b0;
+      for (int unsigned stage = 0; stage < N_STAGES; stage++) begin
+        if (stage_remove[stage] && int'(stage_msg_q[stage].issuer) == core) removed_now = 1'b1;
+      end
+      late_now = 1'b0;
+      for (int unsigned node = 0; node < N_DONE; node++) begin
+        if (visited_q[core][node] && !done_q[core][node]
+            && visit_age_q[core][node] > VISIT_W'(DONE_LATENCY)) begin
+          late_now = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        removed_q[core]   <= 1'b0;
+        late_q[core]      <= 1'b0;
+        age_q[core]       <= '0;
+        visit_age_q[core] <= '0;
+      end else if (fence_core_ack[core]) begin
+        removed_q[core]   <= 1'b0;
+        late_q[core]      <= 1'b0;
+        age_q[core]       <= '0;
+        visit_age_q[core] <= '0;
+      end else begin
+        removed_q[core] <= removed_q[core] || removed_now;
+        late_q[core]    <= late_q[core] || late_now;
+        if (core_fence_req_valid[core] && fence_core_req_ready[core]) age_q[core] <= AGE_W'(1);
+        else if (outstanding_q[core] && age_q[core] != '1) age_q[core] <= age_q[core] + 1'b1;
+        for (int unsigned node = 0; node < N_DONE; node++) begin
+          if (node_valid[node] && int'(node_msg[node].issuer) == core) begin
+            visit_age_q[core][node] <= VISIT_W'(1);
+          end else if (visit_age_q[core][node] != '0 && visit_age_q[core][node] != '1) begin
+            visit_age_q[core][node] <= visit_age_q[core][node] + 1'b1;
+          end
+        end
+      end
+    end
+
+    a_ack_on_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding_q[core] |-> fence_core_ack[core] == (done_q[core] == '1 && removed_q[core]))
+    else $error("issuer %0d acknowledged early or late", core);
+
+    a_ack_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding_q[core] && !late_q[core] && !late_now && age_q[core] >= AGE_W'(ACK_BOUND)
+        |-> fence_core_ack[core])
+    else $error("issuer %0d not acknowledged within %0d cycles", core, ACK_BOUND);
   end
 
 endmodule
