@@ -1,0 +1,17 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang sst_pkg.sv sst_shootdown_ring.sv sst_shootdown_ring_formal.sv --top sst_shootdown_ring_formal
+prep -flatten -top sst_shootdown_ring_formal
+opt_clean -purge
+memory_map
+opt -fast -purge
+
+[files]
+rtl/pkg/sst_pkg.sv
+rtl/ring/sst_shootdown_ring.sv
+dv/formal/sst_shootdown_ring_formal.sv
