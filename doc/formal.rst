@@ -1,0 +1,308 @@
+=============================
+Seedsnipe-TLB formal proofs
+=============================
+
+.. sectnum::
+
+Proofs
+======
+
+Two properties that simulation misses most easily are proved with SymbiYosys
+on small harnesses: MSHR merging loses and duplicates no waiter, and the
+shootdown ring acknowledges every accepted fence within its bound. Each
+harness instantiates the unmodified RTL module, drives every input freely
+and constrains the inputs only by the environment's obligations, which are
+written as assumptions. Yosys reads the sources with ``read_slang``. The
+proof properties are immediate assertions in the harness, and the same
+properties are written as concurrent SVA in the unit's bound checker, so
+they run in every Verilator test.
+
+``make formal`` runs both proofs. Each proof is one check, ``formal-<name>``,
+that leaves ``build/pass/formal-<name>`` only when SymbiYosys ends with PASS.
+A failure, an undecided proof, a missing tool or solver, or the 300-second
+wall-clock time-out (``FORMAL_TIMEOUT``) fails the check. The results are
+given below.
+
+==========================  ==============================  ==================  ===========  ============  ========
+Check                       Harness and size                Engine              Result       Depth         CPU time
+==========================  ==============================  ==================  ===========  ============  ========
+``formal-mshr_merge``       ``sst_l2_mshr``, 16 MSHRs,      ``smtbmc``          PASS         unbounded,    53 s
+                            128 waiters (full size)         bitwuzla                         1-induction
+``formal-ring_ack``         ``sst_shootdown_ring``, 2       ``abc pdr``         PASS         unbounded     12 s
+                            issuers, 2 slices, pool node
+==========================  ==============================  ==================  ===========  ============  ========
+
+The CPU time is the process time that SymbiYosys reported in one ``make
+formal`` run. The whole run took 67 s of CPU time and 164 s of wall time on
+a shared, heavily loaded machine.
+
+MSHR merging
+============
+
+Properties
+----------
+
+The MSHRs of a slice are not parameterized, so the harness instantiates
+``sst_l2_mshr`` at its full size of 16 MSHRs and 128 waiters (32 L1s with
+4 miss entries each). One waiter is followed symbolically: ``watched`` is a
+free input held constant after the first cycle, so the proof covers every
+waiter. A shadow counter holds the number of acceptances of that waiter (a
+join or allocation that names it) minus the number of completion-lane
+transfers whose destination vector includes it. The properties are listed
+below.
+
+========================  ============================================================
+Assertion                 Property
+========================  ============================================================
+``a_answer_held``         The waiter is answered only while it is outstanding.
+``a_held_once``           An outstanding waiter is held by exactly one MSHR, or is in
+                          the completion-lane transfer of the current cycle. It is
+                          never held by two MSHRs, never held and answered at once,
+                          and never held after its answer.
+========================  ============================================================
+
+Together these state that every accepted waiter is answered at most once,
+that it is never lost before its answer, that it is never added to a second
+MSHR and that no MSHR answers a waiter it did not hold. A waiter joined
+again to the MSHR that holds it would be lost in the bit vector, and this is
+excluded by the re-send assumption below. The invariants below are also
+asserted, because the induction needs them.
+
+==========================  ==========================================================
+Assertion                   Invariant
+==========================  ==========================================================
+``a_outstanding_one``       The watched waiter has at most one acceptance outstanding.
+``a_keys_unique``           No two busy MSHRs hold the same page, ASID and context tag.
+``a_free_empty``            A free MSHR holds no waiter.
+``a_result_walking``        A walk result in the result stage belongs to a walking MSHR.
+``a_request_walking``       The walk request register names a walking MSHR with no walk
+                            out.
+``a_result_not_out``        A walk result in the result stage has no walk out.
+``a_result_not_requested``  The walk request register and the result stage never name
+                            the same MSHR.
+``a_out_walking``           An MSHR with a walk out is walking.
+==========================  ==========================================================
+
+Assumptions
+-----------
+
+The assumptions state what the slice pipeline, the L1s and the walker pool
+guarantee to the MSHRs. They are listed below.
+
+==============================================  ==================================================
+Assumption                                      Origin
+==============================================  ==================================================
+Reset is asserted in the first cycle.           Reset section of the interface specification.
+                                                Reset may be asserted again later, and the
+                                                shadow counters restart with it.
+A join is presented only with a lookup match,   The compare stage of the slice (join, allocate
+an allocation only with no match and a free     or retry), the architecture, section 4.3.
+MSHR, and never both.
+The watched waiter is not presented while it    Re-send rule of the interface specification: a
+is outstanding.                                 request never has two responses in flight.
+A walk result names an MSHR whose walk the      The walker pool returns one result per accepted
+pool accepted in an earlier cycle and has not   walk.
+answered.
+``check_drop`` is high only with                The epoch logic drops only a result under check.
+``check_valid``.
+The lookup page number is below 8, the ASID     Reduction, see below.
+below 2 and the context tag below 2.
+==============================================  ==================================================
+
+Everything else is free in every cycle: the walk ready, the result
+contents (``rewalk``, ``dropped``, faults), the drop decision, the re-send
+hold, the attributes and context, and the waiters other than the watched one.
+
+The page, ASID and context tag reach the properties only through equality
+compares between the lookup and the MSHRs, so 32 distinct keys cover every
+case that 16 MSHRs and one lookup can produce. The restriction applies to the
+lookup inputs only, and every field still takes part in the compare.
+
+Result
+------
+
+The proof passes by 1-induction with ``smtbmc`` and bitwuzla. Earlier runs
+of this harness with yices and boolector had not finished the induction step
+after two minutes, and ``abc pdr`` did not converge in five minutes, so the
+check uses bitwuzla.
+
+Acknowledgment bound
+====================
+
+Harness and bound
+-----------------
+
+The harness instantiates ``sst_shootdown_ring`` with ``N_CORES`` = 2 and
+``N_SLICES`` = 2, so the ring has two issuers, two slice nodes and the
+walker-pool node. This build elaborates, although it is below the range of
+4 to 16 cores that the block supports. The lap is ceil((2 + 2 + 1) / 2) = 3
+stages. Both issuers share home stage 0, and their messages leave the ring
+from stage 2, so no message ever passes into the home stage and the four
+slots are never all taken.
+
+Slices and the pool must report done within 3 cycles of the visit, the done
+latency used for an address fence in the worst-case table of the interface
+specification. The harness takes the slice and pool latencies as parameters
+(``SLICE_DONE_LATENCY``, ``POOL_DONE_LATENCY``) and computes the bound from
+them. The steps of the bound at this size are listed below.
+
+=================================================  ========
+Step                                               Cycles
+=================================================  ========
+Acceptance to the slot grant                       1
+Grant to the home stage, one cycle behind the      2
+sibling issuer
+Home stage to the walker-pool node (stage 2)       2
+Walker-pool done after the visit                   3
+Acknowledgment register                            1
+**Total**                                          **9**
+=================================================  ========
+
+The slices are visited one cycle before the pool, so a slice done at its
+latest comes earlier than the pool's. The bound is 9 cycles from acceptance,
+within the specification's 64.
+
+Properties and assumptions
+--------------------------
+
+One issuer is followed symbolically by the free input ``watched``, held
+constant. A counter holds the cycles since its fence was accepted. The
+properties are listed below.
+
+=================  ======================================================================
+Assertion          Property
+=================  ======================================================================
+``a_ack_bound``    A fence of the watched issuer is acknowledged at most 9 cycles after
+                   its acceptance.
+``a_ack_on_time``  The acknowledgment comes in the cycle after the later of the last done
+                   pulse and the lap end, never earlier and never later.
+=================  ======================================================================
+
+The assumptions are listed below.
+
+===============================================  ===================================================
+Assumption                                       Origin
+===============================================  ===================================================
+Reset is asserted in the first cycle.            Reset section of the interface specification.
+Every slice and the walker pool send one done    Fence protocol: one pulse per message, in any
+pulse per visit, after the visit cycle and at    cycle after the visit. The latency is that of
+most 3 cycles after it.                          the specification's worst-case table.
+No done pulse for an issuer above ``N_CORES``.   Issuers above ``N_CORES`` have no message.
+===============================================  ===================================================
+
+Fence requests, their operands and the destination sets are free in every
+cycle.
+
+Result
+------
+
+The proof passes with ``abc pdr``. ``smtbmc`` with yices did not close the
+induction at depth 20, because the age counters of the done model are not
+bounded by the properties alone.
+
+The by-ASID bound was not proved. With a slice done latency of 130 cycles
+(the specification's worst-case table) the bound at this size is 135 cycles,
+but ``abc pdr`` had not finished after 158 s of CPU time and the run was
+stopped.
+
+Simulation assertions
+=====================
+
+Each proved property is also an assertion of the bound checkers, which are
+compiled into every Verilator test. They are listed below.
+
+===================================  ======================================================
+Checker assertion                    Proved property
+===================================  ======================================================
+``sst_l2_mshr_checker``              ``a_answer_held`` and ``a_held_once`` for every
+                                     waiter at once, and every invariant of the MSHR
+                                     proof. The assumptions on repeated waiters
+                                     (``a_accept_not_outstanding``) and on walk results
+                                     (``a_rsp_for_walk_out``) are assertions there.
+``sst_shootdown_ring_checker``       ``a_ack_on_time`` for every issuer and build.
+``a_ack_on_time``
+``sst_shootdown_ring_checker``       A fence whose slices and pool all reported done
+``a_ack_bound``                      within ``DONE_LATENCY`` (3) of their visits is
+                                     acknowledged within ``ACK_BOUND`` (64) cycles of its
+                                     acceptance, the specification's bound for an address
+                                     fence. Other fences, by-ASID sweeps among them, are
+                                     not checked against it.
+===================================  ======================================================
+
+``make lint-verilator-default``, ``make lint-slang-default``,
+``make unit-l2`` and ``make unit-ring`` pass with these assertions. The
+top-level tests were not run with them.
+
+Planted bugs
+============
+
+Each property was shown to fail on a planted bug. The bug was applied with
+``sed`` to a copy of the sources in the build folder, and the proof was run
+on the copy by hand, outside CI. The MSHR proof is a 1-induction, so on a
+planted bug it reports a failed induction step that need not start from a
+reachable state. Each MSHR bug was therefore also run in BMC mode to a depth
+of 12 cycles from reset. Where a bug failed two properties in one step, a
+second run with the first property removed shows the other. The results are
+given below.
+
+=================================================  ==============================  ==========================================
+Planted bug                                        Line changed                    Result
+=================================================  ==============================  ==========================================
+A join in the completion cycle is not carried      ``complete_dest`` loses the     ``a_held_once`` fails, 6 cycles after
+by the completion (lost waiter).                   join term                       reset
+A completion leaves the waiters in the freed       the completion keeps            ``a_held_once`` and ``a_free_empty`` fail,
+MSHR (duplicate answer).                           ``waiters_q`` instead of        6 cycles after reset
+                                                   clearing it
+A join also allocates a free MSHR (waiter added    ``alloc_valid`` becomes         ``a_held_once`` and ``a_keys_unique``
+twice).                                            ``alloc_valid || join_valid``   fail, 3 cycles after reset
+                                                   on the allocation enable
+The completion answers the waiter presented in     the join term becomes           ``a_held_once`` fails, 6 cycles after
+its cycle, whether it joined or not.               ``waiter_bit``                  reset. With ``a_held_once`` removed,
+                                                                                   ``a_answer_held`` fails at the same depth.
+The acknowledgment ignores a done pulse of its     ``done_now`` left out of        ``a_ack_on_time`` fails at step 8. With
+own cycle (one cycle late).                        ``ack_d``                       it removed, ``a_ack_bound`` fails at
+                                                                                   step 11.
+The acknowledgment ignores a return home in an     ``home_q`` left out of          ``a_ack_on_time`` fails at step 8
+earlier cycle.                                     ``ack_d``
+The harness claims a bound of 8 cycles.            ``ACK_BOUND`` one less          ``a_ack_bound`` fails at step 18, so the
+                                                                                   bound of 9 is tight
+=================================================  ==============================  ==========================================
+
+A further bug, the MSHR match without the context tag, failed the induction
+step on ``a_held_once`` but was not found from reset within 12 cycles before
+the run was stopped. It merges misses of different contexts into one MSHR,
+which is a wrong translation but loses or duplicates no waiter, so these
+properties are not expected to catch it.
+
+The mutant table has no row in ``sst_l2_mshr`` and three rows in
+``sst_shootdown_ring``. Each was run with ``make mutant-<id>``, which runs
+``unit-ring`` with the new checker assertions, and through the ring proof
+on a copy. The results are given below.
+
+=====  ===========================================  ===============================  ==============================
+Row    Change                                       ``unit-ring``, first failure     Ring proof
+=====  ===========================================  ===============================  ==============================
+20     the round-robin mask leaves out only the     testbench arrival-order check    passes, because arrival order
+       first issuer, not the issuers below it                                        is not a property here
+21     a stage without an L1-pair node injects      testbench and                    ``a_ack_on_time`` fails at
+       in every cycle                               ``a_enters_at_home``             step 4
+22     an issuer waits while its sibling is         new ``a_ack_bound``              ``a_ack_bound`` fails at
+       recorded as older, even with nothing to                                       step 11
+       inject
+=====  ===========================================  ===============================  ==============================
+
+Limits
+======
+
+The MSHR proof is a safety proof. It shows that a waiter is held until it
+is answered, but not that the walk is eventually dispatched and answered,
+which depends on the walker pool and on the retire of covering
+invalidations. The shadow counter follows acceptances at the MSHR, so a
+retry answered on the lookup lane and the pipeline stages ahead of the MSHR
+are outside it. They are covered in simulation by ``sst_l2_slice_checker``.
+
+The ring proof covers two issuers and two slices. Larger builds add slot
+waves and home-stage waits that this size does not have, and the bound
+there rests on the unit and top-level tests. The done latency is assumed,
+so the proof does not cover a by-ASID sweep or a walker-pool done that an
+A/D write on the bus holds back.
