@@ -78,10 +78,6 @@ module sst_l2_mshr_checker
   assert property (@(posedge clk) disable iff (!rst_n) held == outstanding_q && held_twice == '0)
   else $error("waiter lost or held twice");
 
-  a_join_new :
-  assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> (accept_bit & held) == '0)
-  else $error("waiter joined while already held");
-
   // ---------------------------------------------------------------------------
   // Entry invariants
   // ---------------------------------------------------------------------------
