@@ -26,14 +26,14 @@ given below.
 ==========================  ==============================  ==================  ===========  ============  ========
 Check                       Harness and size                Engine              Result       Depth         CPU time
 ==========================  ==============================  ==================  ===========  ============  ========
-``formal-mshr_merge``       ``sst_l2_mshr``, 16 MSHRs,      ``smtbmc``          PASS         unbounded,    53 s
+``formal-mshr_merge``       ``sst_l2_mshr``, 16 MSHRs,      ``smtbmc``          PASS         unbounded,    38 s
                             128 waiters (full size)         bitwuzla                         1-induction
-``formal-ring_ack``         ``sst_shootdown_ring``, 2       ``abc pdr``         PASS         unbounded     12 s
+``formal-ring_ack``         ``sst_shootdown_ring``, 2       ``abc pdr``         PASS         unbounded     23 s
                             issuers, 2 slices, pool node
 ==========================  ==============================  ==================  ===========  ============  ========
 
 The CPU time is the process time that SymbiYosys reported in one ``make
-formal`` run. The whole run took 67 s of CPU time and 164 s of wall time on
+formal`` run, and it varied by about a factor of two between runs. The whole run took 63 s of CPU time and 160 s of wall time on
 a shared, heavily loaded machine.
 
 MSHR merging
@@ -176,6 +176,7 @@ Assertion          Property
                    its acceptance.
 ``a_ack_on_time``  The acknowledgment comes in the cycle after the later of the last done
                    pulse and the lap end, never earlier and never later.
+``a_ack_pending``  No acknowledgment is given without a fence outstanding.
 =================  ======================================================================
 
 The assumptions are listed below.
@@ -221,6 +222,8 @@ Checker assertion                    Proved property
                                      (``a_rsp_for_walk_out``) are assertions there.
 ``sst_shootdown_ring_checker``       ``a_ack_on_time`` for every issuer and build.
 ``a_ack_on_time``
+``sst_shootdown_ring_checker``       ``a_ack_pending``, which was in the checker before.
+``a_ack_outstanding``
 ``sst_shootdown_ring_checker``       A fence whose slices and pool all reported done
 ``a_ack_bound``                      within ``DONE_LATENCY`` (3) of their visits is
                                      acknowledged within ``ACK_BOUND`` (64) cycles of its
@@ -264,6 +267,8 @@ own cycle (one cycle late).                        ``ack_d``                    
                                                                                    step 11.
 The acknowledgment ignores a return home in an     ``home_q`` left out of          ``a_ack_on_time`` fails at step 8
 earlier cycle.                                     ``ack_d``
+The acknowledgment flop holds itself.              ``ack_q`` takes ``ack_d |       ``a_ack_pending`` fails at step 9
+                                                   ack_q``
 The harness claims a bound of 8 cycles.            ``ACK_BOUND`` one less          ``a_ack_bound`` fails at step 18, so the
                                                                                    bound of 9 is tight
 =================================================  ==============================  ==========================================

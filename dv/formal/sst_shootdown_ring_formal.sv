@@ -216,6 +216,9 @@ module sst_shootdown_ring_formal
 
       // acknowledged in the cycle after the last done and the lap end
       a_ack_on_time : assert (!pending_q || acked == (done_all_q && removed_q));
+
+      // acknowledged only with a fence outstanding
+      a_ack_pending : assert (pending_q || !acked);
     end
   end
 
