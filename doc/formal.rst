@@ -33,8 +33,9 @@ Check                       Harness and size                Engine              
 ==========================  ==============================  ==================  ===========  ============  ========
 
 The CPU time is the process time that SymbiYosys reported in one ``make
-formal`` run, and it varied by about a factor of two between runs. The whole run took 63 s of CPU time and 160 s of wall time on
-a shared, heavily loaded machine.
+formal`` run, and it varied by about a factor of two between runs. The whole
+run took 63 s of CPU time and 160 s of wall time on a shared, heavily loaded
+machine.
 
 MSHR merging
 ============
