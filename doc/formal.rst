@@ -233,9 +233,8 @@ Checker assertion                    Proved property
                                      not checked against it.
 ===================================  ======================================================
 
-Lint of every build (``make lint-verilator-default``,
-``make lint-verilator-odd`` and ``make lint-slang-<build>`` for all four
-builds), ``make unit-l2``, ``make unit-ring`` and four top-level tests of the
+Verilator lint of the default and odd builds, slang lint of all four
+builds, ``make unit-l2``, ``make unit-ring`` and four top-level tests of the
 small build (``os_host``, ``ring_ad_write_after_ack``,
 ``same_page_all_cores``, ``ring_checker_self_test``) pass with these
 assertions. The other top-level tests were not run with them.
