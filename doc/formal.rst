@@ -234,9 +234,10 @@ Checker assertion                    Proved property
 ===================================  ======================================================
 
 Verilator lint of the default and odd builds, slang lint of all four
-builds, ``make unit-l2``, ``make unit-ring`` and four top-level tests of the
+builds, ``make unit-l2``, ``make unit-ring``, four top-level tests of the
 small build (``os_host``, ``ring_ad_write_after_ack``,
-``same_page_all_cores``, ``ring_checker_self_test``) pass with these
+``same_page_all_cores``, ``ring_checker_self_test``) and two of the default
+build (``ring_bound_all_cores``, ``fence_shootdown``) pass with these
 assertions. The other top-level tests were not run with them.
 
 Planted bugs
