@@ -138,6 +138,7 @@ TOP_CHECKS :=
 -include model/model.mk
 -include syn/synth.mk
 -include dv/spike.mk
+-include dv/formal/formal.mk
 
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 
