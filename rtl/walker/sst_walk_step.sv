@@ -198,6 +198,25 @@ module sst_walk_step
   assign ptg_writable = cur_q.ptg_pte[PTE_BIT_W];
   assign ptg_dirty    = cur_q.ptg_pte[PTE_BIT_A] && cur_q.ptg_pte[PTE_BIT_D];
 
+  // VS-stage leaf whose A/D write the G stage denies
+  sst_ctx_t  host_ctx;
+  sst_leaf_t read_leaf;
+  logic      read_leaf_permitted;
+  logic      read_leaf_needs_ad;
+  logic      read_leaf_write_denied;
+
+  always_comb begin
+    host_ctx          = ctx;
+    host_ctx.virt     = 1'b0;
+    read_leaf         = '0;
+    read_leaf.s1_perm = sst_pte_perm(pte);
+  end
+
+  assign read_leaf_permitted = (sst_check_access(attr, host_ctx, read_leaf) == FAULT_NONE);
+  assign read_leaf_needs_ad = !pte[PTE_BIT_A] || (is_store && !pte[PTE_BIT_D]);
+  assign read_leaf_write_denied = g_active && cfg_hw_ad_enable && read_leaf_permitted &&
+      read_leaf_needs_ad && !ptg_writable;
+
   // G-stage PTE checks
   always_comb begin
     if (sst_pte_leaf(pte)) begin
@@ -280,6 +299,12 @@ module sst_walk_step
         end else if (sst_pte_leaf(pte)) begin
           if (sst_ppn_misaligned(pte_ppn, cur_q.s1_level)) begin
             fault = FAULT_PAGE;
+          end else if (read_leaf_write_denied) begin
+            // The A/D write comes before the final GPA is translated, so its
+            // fault wins over anything the G stage says about the access.
+            fault          = FAULT_GUEST_PAGE;
+            fault_gpa      = s1_pte_gpa;
+            fault_implicit = 1'b1;
           end else if (g_active) begin
             g_begin = 1'b1;
             g_begin_gpa = {
@@ -366,6 +391,8 @@ module sst_walk_step
         if (!walk_permitted || !cfg_hw_ad_enable || !(need_s1_ad || need_g_ad)) begin
           action = ACT_RESULT;
         end else if (need_s1_ad && g_active && !ptg_writable) begin
+          // Only reached when the update enable was set after the leaf was
+          // read. The write must still not go through a read-only page.
           fault          = FAULT_GUEST_PAGE;
           fault_gpa      = s1_pte_gpa;
           fault_implicit = 1'b1;

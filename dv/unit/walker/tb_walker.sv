@@ -1182,6 +1182,31 @@ module tb_walker
       run_one("VS A update sets G A and D first", fine, 'h00021, ACCESS_STORE, FAULT_NONE, item);
       if ((mem.read(slot) & (A | D)) != (A | D)) $fatal(1, "implicit write A/D of the G leaf");
 
+      // The denied A/D write wins over the final translation, and nothing is written.
+      void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0210, 0, make_pte('h30_0760, LEAF_RWX)));
+      void'(builder.map(0, 1, g_fine >> 12, MODE_SV39, 'hc_0211, 0, make_pte('h30_0761, LEAF_R | U)));
+      void'(map_fine_chain(g_fine, vs_fine, 'h00023, make_pte('hc_0210, V | R | W)));
+      void'(map_fine_chain(g_fine, vs_fine, 'h00024, make_pte('hc_0211, V | R | W | A)));
+      void'(map_fine_chain(g_fine, vs_fine, 'h00025, make_pte('hc_0210, V | R)));
+      void'(map_fine_chain(g_fine, vs_fine, 'h00026, make_pte(64'h300_0000_0000 >> 12, V | R | W)));
+      mem.write(slot, mem.read(slot) & ~W);
+      run_one("A write denied before final G U clear", fine, 'h00023, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit || item.got.fault_gpa != 56'(leaf_table_gpa + 'h23 * 8)) $fatal(1, "order GPF");
+      run_one("A write denied, store", fine, 'h00023, ACCESS_STORE, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit) $fatal(1, "order GPF, store");
+      run_one("D write denied before final G store denial", fine, 'h00024, ACCESS_STORE, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit || item.got.fault_gpa != 56'(leaf_table_gpa + 'h24 * 8)) $fatal(1, "D order GPF");
+      run_one("D clear, load needs no write", fine, 'h00024, ACCESS_LOAD, FAULT_NONE, item);
+      run_one("A clear, VS leaf denies the store", fine, 'h00025, ACCESS_STORE, FAULT_GUEST_PAGE, item);
+      if (item.got.fault_implicit || item.got.fault_gpa != 56'hc_0210 << 12) $fatal(1, "VS-denied order");
+      run_one("A write denied before final GPA range", fine, 'h00026, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (!item.got.fault_implicit) $fatal(1, "order GPF, GPA range");
+      cfg.hw_ad_enable = 0;
+      run_one("A clear, no hw A/D, final G U clear", fine, 'h00023, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
+      if (item.got.fault_implicit) $fatal(1, "order without hw A/D");
+      cfg.hw_ad_enable = 1;
+      mem.write(slot, mem.read(slot) | W);
+
       // intermediate and leaf GPAs out of the Sv39x4 range
       builder.table_write(1, vs_fine + 1 * 8, make_pte(64'h200_0000_0000 >> 12, V));
       run_one("intermediate GPA out of range", fine, 'h40022, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
@@ -1807,6 +1832,10 @@ module tb_walker
     if (item.got != cold.got || !item.got.fault_implicit || item.got.fault_gpa != leaf_table + 'h32 * 8) begin
       $fatal(1, "warm fault %s differs from cold %s", out_text(item.got), out_text(cold.got));
     end
+
+    // The fault ends the walk at its VS leaf, so the final G-stage walk (one
+    // read when warm, three when cold) is not made.
+    want = want - (caches_on() ? 1 : 3);
     if (reads != want) $fatal(1, "warm faulting walk made %0d reads, expected %0d", reads, want);
 
     // implicit-read guest-page fault on a table page next to a warm one

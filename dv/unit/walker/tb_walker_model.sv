@@ -407,6 +407,15 @@ package tb_walker_model_pkg;
         gpa_page = vpn;
       end
 
+      // The VS leaf's A/D write is an implicit G-stage write that comes before
+      // the final address is translated.
+      if (s1_active && g_active && hw_ad
+          && permitted(req.attr, 1, 0, perm_of(s1_leaf), '0)
+          && (!s1_leaf[6] || (store && !s1_leaf[7])) && !rd(ptg_addr)[2]) begin
+        void'(stop(FAULT_GUEST_PAGE, s1_leaf_gpa, 1));
+        return out;
+      end
+
       // G stage of the final address. Its guest-page fault carries the VS-stage
       // leaf, because each request's first-stage check comes before it.
       if (g_active) begin
@@ -438,10 +447,6 @@ package tb_walker_model_pkg;
             if (g_active) begin
               pte_t ptg;
               ptg = rd(ptg_addr);
-              if (!ptg[2]) begin
-                void'(stop(FAULT_GUEST_PAGE, s1_leaf_gpa, 1));
-                return out;
-              end
               if (!(ptg[6] && ptg[7]) && !update(ptg_addr, A | D)) return out;
             end
             if (!update(s1_leaf_addr, store ? (A | D) : A)) return out;
