@@ -450,9 +450,9 @@ Translation rules
 Faults
 ------
 
-A walk reports only faults that do not depend on the access. The L1 checks
-every request against the translation for the rest. The outcomes are listed
-below.
+A walk reports only faults that do not depend on the access, and the fault of
+an A/D write for its own access (see A and D updates). The L1 checks every
+request against the translation for the rest. The outcomes are listed below.
 
 ==============================================================  ============================================
 Case                                                            Outcome
@@ -462,8 +462,10 @@ PTE with V clear, W set with R clear, any of bits 63:54 set     page fault, or g
 implemented), a non-leaf PTE with D, A or U set, a non-leaf
 PTE at level 0, or a superpage leaf with a misaligned PPN
 G-stage leaf with U clear                                       guest-page fault
-G-stage failure on the implicit read of a VS-stage PTE, or on   guest-page fault, ``fault_gpa`` of the PTE,
-the implicit write of its A or D bit                            ``fault_implicit`` set
+G-stage failure on the implicit read of a VS-stage PTE          guest-page fault, ``fault_gpa`` of the PTE,
+                                                                ``fault_implicit`` set
+G-stage denial of the implicit A or D write of a VS-stage leaf  guest-page fault, ``fault_gpa`` of the PTE,
+that permits the access, whatever the final translation gives   ``fault_implicit`` set
 Guest-physical address above the Sv39x4 or Sv48x4 range         guest-page fault
 Non-canonical VA                                                page fault on the hit channel
 Permission failure in the first stage (U, SUM, MXR, R, W, X)    page fault
@@ -488,6 +490,24 @@ OKAY failed its exclusive, so the walker reads the PTE again and retries. A
 VS-stage A/D write is an implicit G-stage write: it needs G-stage write
 permission, and the G-stage leaf of that page-table page must have A and D
 set, which hardware does first when needed.
+
+The VS-stage A/D write is checked in the order of the privileged
+architecture, after the first-stage permission check and before the G stage
+translates the final guest-physical address. When hardware update is enabled,
+the VS-stage leaf permits the walk's own access but has A clear (or D clear,
+for a store), and the G-stage leaf of the page that holds it has W clear, the
+walk ends with a guest-page fault flagged implicit, with ``fault_gpa`` of the
+VS-stage PTE. The final address is not translated, so this fault is reported
+even when the G stage would deny the access itself or fault on its
+translation. Neither leaf is written. A single-stage or G-stage-only walk
+makes no translated A/D write, so the case does not arise there.
+
+Each request merged into such a walk is answered in the same order for its
+own access. A request that the first stage denies gets a page fault. A
+request that it permits gets the implicit guest-page fault when it needs the
+update, which with A clear is every request and with only D clear every
+store. The remaining requests (loads and fetches on a leaf with only D clear)
+get the result of the final translation.
 
 The implicit reads of a nested walk are loads for the G stage. When hardware
 update is enabled, the G-stage leaf of every VS-stage page-table page that a

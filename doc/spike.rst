@@ -120,8 +120,7 @@ privileged architecture. The block sets A and D only when both stages
 permit the access (interface specification, section "A and D updates"). A
 PTE whose A or D only a G-stage-denied access would set is therefore read
 back with a second routine (``observe_kept``), and its expected A and D are
-taken from the table image as built. The same rule changes a fault, and
-that case is kept apart in ``spike-order`` (section Results).
+taken from the table image as built.
 
 Programs and cases
 ==================
@@ -182,13 +181,11 @@ Program             Mode                Translated  Trap
 Total                                   285         455
 ==================  ==================  ==========  =====
 
-``make spike-order`` compares 6 touches and fails on two of them, a load
-and a store through a VS leaf with A clear. Spike and the reference model
-report a guest-page fault on the implicit write of A, with the GPA of the
-PTE (``0x1_2345_9008``). The block reports the guest-page fault of the
-access itself (GPA ``0x4000_0000``), because it checks the access in both
-stages before it makes any A or D update. The check is listed in the known
-failures until the specification settles which fault is reported.
+``make spike-order`` runs ``order`` alone. It compared 6 touches, all of
+which trap, with no mismatch, and both PTEs read back matched.
+The load and the store through the VS leaf with A clear get the guest-page
+fault of the implicit A write, with the GPA of the PTE (``0x1_2345_9008``),
+although the G stage also denies the access itself.
 
 To show that a wrong table is caught, ``make spike`` was run with one PTE
 bit flipped in a copy of a trace (make variable
