@@ -253,6 +253,17 @@ Failing tests: none known.
 
 Weaknesses found while testing:
 
+- Merged requests of another access type do not always follow the
+  architecture's order for a VS-stage A/D write that the G stage denies
+  (interface specification, A and D updates). This was found by reasoning,
+  and no test covers it. The L1 gives the walk's implicit guest-page fault to
+  every waiter, so a waiter that the first stage denies, or a load merged into
+  a store's walk on a leaf with only D clear, receives it too. A waiter that
+  needs the update but was merged into a walk that returned the leaf gets the
+  guest-page fault of its access when the G stage denies that access, even
+  where its own walk would report the implicit fault. The fix is in the L1,
+  which would have to check each waiter's first stage and A/D need against
+  the walk's fault.
 - The walker pool guards a walk-cache insert twice (walk marking and the
   epoch check), and the unit test cannot see the loss of either guard alone.
   Likewise the L1's same-cycle fill check is redundant with the drain drop.
