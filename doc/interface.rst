@@ -499,8 +499,9 @@ for a store), and the G-stage leaf of the page that holds it has W clear, the
 walk ends with a guest-page fault flagged implicit, with ``fault_gpa`` of the
 VS-stage PTE. The final address is not translated, so this fault is reported
 even when the G stage would deny the access itself or fault on its
-translation. Neither leaf is written. A single-stage or G-stage-only walk
-makes no translated A/D write, so the case does not arise there.
+translation. No A or D bit is set in either leaf. A single-stage or
+G-stage-only walk makes no translated A/D write, so the case does not arise
+there.
 
 Each request merged into such a walk is answered in the same order for its
 own access. A request that the first stage denies gets a page fault. A
