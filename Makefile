@@ -137,6 +137,7 @@ TOP_CHECKS :=
 -include dv/tb/top_tests.mk
 -include model/model.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 

@@ -11,8 +11,12 @@ set period 2500
 create_clock -name clk -period $period [get_ports clk]
 
 # Reset assertion is asynchronous and its release is synchronized inside the
-# block, so the port carries no input delay and no timed path.
-set_false_path -from [get_ports rst_n]
+# block, so the port carries no input delay and no timed path. A unit laid out
+# alone sets reset_release_timed before reading this file, because its rst_n
+# comes from the synchronizer flop and its release is timed.
+if {![info exists ::reset_release_timed]} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # max_share is the fraction of the period used outside the block (setup), and
 # min_share the earliest change after the edge (inputs) or the hold need of

@@ -1,0 +1,58 @@
+# =============================================================================
+# pnr.mk : unit layouts on the stock OpenROAD flow
+# =============================================================================
+
+PNR_BUILD ?= $(abspath $(BUILD))/pnr
+PNR_CORES ?= 2
+PNR_UNITS := regs ring axi xbar l1 pool slice
+
+PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr pnr-table $(PNR_CHECKS)
+
+# -----------------------------------------------------------------------------
+# Every unit
+# -----------------------------------------------------------------------------
+# Units run one after another, because a layout takes several gigabytes and
+# the larger units most of the machine. Every unit is run even after one fails.
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table; \
+	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+	@$(PASS)
+
+pnr-table:
+	@for unit in $(PNR_UNITS); do \
+	  summary=$(PNR_BUILD)/$$unit/reports/asap7/$$unit/base/signoff.txt; \
+	  echo "-------------------------------------------------------------------------------"; \
+	  if [ -f $$summary ]; then cat $$summary; \
+	  elif [ -d $(PNR_BUILD)/$$unit ]; then echo "$$unit: no result, the flow stopped (see $(PNR_BUILD)/$$unit/logs)"; \
+	  else echo "$$unit: not run"; fi; \
+	done
+
+# -----------------------------------------------------------------------------
+# One unit
+# -----------------------------------------------------------------------------
+# The flow runs in its own folder under PNR_BUILD with the unit's config, and
+# signoff.tcl then reads the routed result. MAKEFLAGS is cleared, so this
+# project's command-line variables never reach the flow.
+pnr_flow = $(MAKE) --no-print-directory -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile MAKEFLAGS= \
+           DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
+           NUM_CORES=$(PNR_CORES)
+
+$(PNR_CHECKS): pnr-%:
+	@test -f syn/pnr/$*/config.mk || { echo "unknown layout unit $*"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "OpenROAD flow not found, set FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$*
+	$(call pnr_flow,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { grep -v 'STA-1111' $(PNR_BUILD)/$*/flow.log | tail -30; echo "layout of $* stopped"; exit 1; }
+	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/signoff.txt
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_BUILD)/$*/signoff.log 2>&1; \
+	  if grep -q '^unit ' $(PNR_BUILD)/$*/signoff.log; then sed -n '/^unit /,$$p' $(PNR_BUILD)/$*/signoff.log; \
+	  else tail -20 $(PNR_BUILD)/$*/signoff.log; fi; \
+	  grep -q '^SIGNOFF PASSED' $(PNR_BUILD)/$*/signoff.log
+	@$(PASS)

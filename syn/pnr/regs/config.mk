@@ -1,0 +1,17 @@
+# =============================================================================
+# config.mk : register block layout, full size
+# =============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME        = sst_regs
+export DESIGN_NICKNAME    = regs
+export VERILOG_TOP_PARAMS = N_CORES 16 N_SLICES 4 N_WALKERS 8
+export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
