@@ -133,18 +133,23 @@ $(SYN_CHECKS): synth-%:
 # -----------------------------------------------------------------------------
 # Top with black-boxed units
 # -----------------------------------------------------------------------------
-# Only the top's own logic is synthesized. Every unit is replaced by a model
-# of its port budgets, built from the port list of its own run and the SDC,
-# so a path through top logic between units or ports is timed here and a
-# straight connection is timed by the unit run.
+# Only the top's own logic is synthesized. Every unit is a black box timed by
+# the timing models that OpenSTA extracted in the unit's own run, one per
+# corner, so every path between units and ports is timed here with the
+# units' own delays. The unit runs must come first.
 SYN_PARAMS_top := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
 SYN_BOX_UNITS  := regs ring axi xbar l1 pool slice
 
+synth-top: SYN_MODEL_SLOW = $(foreach unit,$(SYN_BOX_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_slow.lib)
+synth-top: SYN_MODEL_FAST = $(if $(BC_LIB_NAMES),$(foreach unit,$(SYN_BOX_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_fast.lib))
 synth-top:
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
+	@for model in $(SYN_MODEL_SLOW) $(SYN_MODEL_FAST); do \
+	  test -f $$model || { echo "unit model $$model missing, run its synth-<unit> first"; exit 1; }; \
+	done
 	$(syn_unpack_libs)
 	ulimit -v $(SYN_MEMORY_KB); \
-	SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc \
+	SYN_OUT=$(SYN_OUT) \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_top),$(SYN_ABC_DELAY_DEFAULT)) \
 	  SYN_SOURCES="-f $(RTL_F)" SYN_TOP_PARAMS="$(SYN_PARAMS_top)" \
 	  SYN_BOXES="$(foreach unit,$(SYN_BOX_UNITS),$(SYN_TOP_$(unit)) {$(SYN_PARAMS_$(unit))})" \
@@ -155,7 +160,7 @@ synth-top:
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_UNIT=top SYN_TOP=sst_top SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
 	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
-	  SYN_BOX_MAX_LIBS=$(SYN_OUT)/lib/sst_boxes_max.lib SYN_BOX_MIN_LIBS=$(SYN_OUT)/lib/sst_boxes_min.lib \
+	  SYN_MODEL_SLOW_LIBS="$(SYN_MODEL_SLOW)" SYN_MODEL_FAST_LIBS="$(SYN_MODEL_FAST)" \
 	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
 	@tail -1 $(SYN_OUT)/sta.log

@@ -107,22 +107,9 @@ if {[llength $flattened] > 0} {
 map_cells sst_top $out $libs $seq_lib $delay
 
 # -----------------------------------------------------------------------------
-# Reports, netlist and unit models
+# Reports and netlist
 # -----------------------------------------------------------------------------
 set stat_args [liberty_args [concat $libs $macros]]
 tee -o $out/synth_stat.txt stat {*}$stat_args
 check -assert -mapped
 write_verilog -noattr -noexpr -nohex -nodec $out/sst_top.v
-
-source [file join [file dirname [info script]] box_model.tcl]
-set models {}
-foreach module $box_modules {
-  lappend models $module [box_model::read_ports $out/boxes/$module.v $module]
-}
-foreach bound {max min} {
-  set untimed [box_model::write_library $out/lib/sst_boxes_$bound.lib sst_boxes_$bound \
-                 $bound $models $::env(SYN_SDC)]
-}
-set channel [open $out/boxes/untimed.txt w]
-puts $channel [join $untimed "\n"]
-close $channel

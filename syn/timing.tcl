@@ -14,21 +14,21 @@ proc env_list {name} {
   return {}
 }
 
-set slow_libs    [env_list SYN_LIBS]
-set fast_libs    [env_list SYN_FAST_LIBS]
-set box_max_libs [env_list SYN_BOX_MAX_LIBS]
-set box_min_libs [env_list SYN_BOX_MIN_LIBS]
+set slow_libs   [env_list SYN_LIBS]
+set fast_libs   [env_list SYN_FAST_LIBS]
+set slow_models [env_list SYN_MODEL_SLOW_LIBS]
+set fast_models [env_list SYN_MODEL_FAST_LIBS]
 
 # -----------------------------------------------------------------------------
 # Libraries, netlist and scenes
 # -----------------------------------------------------------------------------
 # Setup is checked at the slow corner, hold at the slow and the fast corner.
-# Black-box models of the units carry their port budgets, with the latest
-# times in the max library and the earliest in the min library. The netlist
-# links to the first library that holds a cell, so the slow corner is read
-# first, and the arcs that only the fast libraries carry are left unused.
+# In the top run every unit is a timing model extracted from its own run, one
+# per corner. The netlist links to the first library that holds a cell, so the
+# slow corner is read first, and the arcs that only the fast libraries carry
+# are left unused.
 set read_libs {}
-foreach lib [concat $slow_libs $fast_libs $box_max_libs $box_min_libs] {
+foreach lib [concat $slow_libs $fast_libs $slow_models $fast_models] {
   if {[lsearch -exact $read_libs $lib] < 0} {
     lappend read_libs $lib
     read_liberty $lib
@@ -38,14 +38,10 @@ read_verilog $out/$top.v
 link_design $top
 
 set scenes slow
-define_scene slow -mode default \
-  -liberty_min [concat $slow_libs $box_min_libs] \
-  -liberty_max [concat $slow_libs $box_max_libs]
+define_scene slow -mode default -liberty [concat $slow_libs $slow_models]
 if {[llength $fast_libs] > 0} {
   lappend scenes fast
-  define_scene fast -mode default \
-    -liberty_min [concat $fast_libs $box_min_libs] \
-    -liberty_max [concat $fast_libs $box_max_libs]
+  define_scene fast -mode default -liberty [concat $fast_libs $fast_models]
 }
 
 # The scenes are defined first, so the port load applies to both.
@@ -55,16 +51,15 @@ read_sdc $::env(SYN_SDC)
 # Path groups
 # -----------------------------------------------------------------------------
 # The register-file macros carry setup checks but no flop model, so
-# all_registers leaves them out and their pins are added by name. Unit black
-# boxes (the cells of the box models) are grouped apart, because their pins
-# are timed against the unit budgets rather than against the margin.
+# all_registers leaves them out and their pins are added by name. The pins of
+# unit models are grouped apart, so paths between units are reported on
+# their own.
 set inputs     [all_inputs -no_clocks]
 set outputs    [all_outputs]
 set flop_clock [all_registers -clock_pins]
 set flop_data  [all_registers -data_pins]
 set box_clock  {}
 set box_data   {}
-set box_reset  {}
 set macro_count 0
 set box_count   0
 
@@ -81,7 +76,7 @@ foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*
 }
 
 set box_refs {}
-foreach lib $box_max_libs {
+foreach lib $slow_models {
   set channel [open $lib r]
   regexp {library\s*\(\s*(\S+?)\s*\)} [read $channel] -> library
   close $channel
@@ -104,9 +99,7 @@ foreach box $box_cells {
     set name [get_property $pin lib_pin_name]
     if {$name eq "clk"} {
       lappend box_clock $pin
-    } elseif {$name eq "rst_n"} {
-      lappend box_reset $pin
-    } elseif {[get_property $pin direction] eq "input"} {
+    } elseif {$name ne "rst_n" && [get_property $pin direction] eq "input"} {
       lappend box_data $pin
     }
   }
@@ -166,19 +159,21 @@ foreach scene $scenes {
     -digits 1 >> $out/hold.rpt
 }
 
+# A unit run leaves a timing model of the unit per corner for the top run.
+if {$box_count == 0} {
+  foreach scene $scenes {
+    write_timing_model -scene $scene -library_name ${top}_$scene -cell_name $top \
+      $out/${top}_$scene.lib
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Worst path per group
 # -----------------------------------------------------------------------------
 # Each entry is slack, start and end, or empty when the group has no path.
-# Setup on a black-box group counts only paths through top logic, because a
-# straight connection between budgets is compared by value in the port report.
-proc worst_path {delay scene group {through {}}} {
-  set through_args {}
-  if {[llength $through] > 0} {
-    set through_args [list -through $through]
-  }
+proc worst_path {delay scene group} {
   if {[catch {find_timing_paths -path_delay $delay -scenes $scene -path_group $group \
-                {*}$through_args -group_path_count 1 -sort_by_slack} ends]
+                -group_path_count 1 -sort_by_slack} ends]
       || [llength $ends] == 0} {
     return {}
   }
@@ -188,26 +183,10 @@ proc worst_path {delay scene group {through {}}} {
             [get_full_name [get_property $end endpoint]]]
 }
 
-set logic_pins {}
-if {$box_count > 0} {
-  set logic_cells {}
-  foreach cell [get_cells -quiet *] {
-    if {[lsearch -exact $box_refs [get_property $cell ref_name]] < 0} {
-      lappend logic_cells $cell
-    }
-  }
-  set logic_pins [get_pins -quiet -of_objects $logic_cells -filter "direction == output"]
-}
-
 set setup_rows {}
 set hold_rows  {}
 foreach group [concat $groups clk] {
-  if {[lsearch -exact $box_groups $group] >= 0} {
-    set setup_row [list $group [expr {[llength $logic_pins] > 0
-                                      ? [worst_path max slow $group $logic_pins] : {}}]]
-  } else {
-    set setup_row [list $group [worst_path max slow $group]]
-  }
+  set setup_row [list $group [worst_path max slow $group]]
   set hold_row  [list $group]
   foreach scene $scenes {
     lappend hold_row [worst_path min $scene $group]
@@ -228,21 +207,16 @@ foreach group [concat $groups clk] {
 # -----------------------------------------------------------------------------
 # Verdict
 # -----------------------------------------------------------------------------
-# A path that starts or ends at a black box is measured against the budgets,
-# which leave no time for top logic, so it fails below zero. Every other path
-# fails below the margin. Any negative hold slack fails.
+# A path fails below the margin, and any negative hold slack fails. Unit
+# models hold each unit's own delays, so a path between units gets the same
+# margin as one inside a unit. The models carry the late delay of each arc
+# only, so hold between units is optimistic here and rests on the minimum
+# port delays of the unit runs.
 proc read_report {file} {
   set channel [open $file r]
   set text [read $channel]
   close $channel
   return $text
-}
-
-proc required_slack {group} {
-  if {[lsearch -exact $::box_groups $group] >= 0} {
-    return 0
-  }
-  return $::margin
 }
 
 set failures {}
@@ -254,8 +228,8 @@ foreach row $setup_rows {
     continue
   }
   set slack [lindex $entry 0]
-  if {$slack < [required_slack $group]} {
-    lappend failures "$group setup slack $slack ps is under [required_slack $group] ps"
+  if {$slack < $margin} {
+    lappend failures "$group setup slack $slack ps is under $margin ps"
   }
   if {[lsearch -exact $box_groups $group] >= 0} {
     if {$worst_box eq "" || $slack < $worst_box} {
@@ -299,19 +273,12 @@ if {$outside} {
   lappend failures "paths outside the groups, see paths.rpt and hold.rpt"
 }
 
-set port_lines {}
-if {$box_count > 0} {
-  source [file join [file dirname [info script]] top_report.tcl]
-  lassign [top_report::run $out $::env(SYN_SDC) $box_refs] port_lines port_failures
-  lappend failures {*}$port_failures
-}
-
 set statistics [read_report $out/synth_stat.txt]
 if {![regexp -line {^\s*([0-9]+)\s+\S+\s+cells$} $statistics -> cell_count]
     || ![regexp "Chip area for module '\\\\?$top': (\[0-9.\]+)" $statistics -> cell_area]} {
   lappend failures "cell count or area missing from synth_stat.txt"
 } else {
-  # the black boxes are counted apart
+  # the unit models are counted apart
   set cell_count [expr {$cell_count - $box_count}]
 }
 
@@ -338,7 +305,7 @@ set summary_file [open $out/summary.txt w]
 puts $summary_file [format "%-6s %-20s cells %-8s area %-10s macros %d" $unit $top \
   $cells $area $macro_count]
 if {$box_count > 0} {
-  puts $summary_file [format "  black boxes %d, timed against the unit budgets" $box_count]
+  puts $summary_file [format "  units %d, timed by the models of their own runs" $box_count]
 }
 if {[llength $fast_libs] == 0} {
   puts $summary_file "  fast corner not run: its libraries were not found"
@@ -351,8 +318,8 @@ foreach setup_row $setup_rows hold_row $hold_rows {
   foreach index {1 2} {
     lappend hold_slacks [or_dash [lindex [lindex $hold_row $index] 0]]
   }
-  set mark [expr {[string is double -strict $slack] && $slack < [required_slack $group]
-                  ? "under [required_slack $group] ps" : ""}]
+  set mark [expr {[string is double -strict $slack] && $slack < $margin
+                  ? "under $margin ps" : ""}]
   set path [expr {$slack eq "" ? "" : "$start -> $end"}]
   puts $summary_file [string trimright [format "  %-8s %9s %9s %9s  %s  %s" $group \
     [or_dash $slack] {*}$hold_slacks $path $mark]]
@@ -361,9 +328,6 @@ if {$worst_hold ne ""} {
   lassign $worst_hold slack scene group start end
   puts $summary_file [format "  worst hold %s ps at the %s corner, %s: %s -> %s" \
     $slack $scene $group $start $end]
-}
-foreach line $port_lines {
-  puts $summary_file $line
 }
 if {[llength $failures] > 0} {
   puts $summary_file "  FAILED: [join $failures {, }]"
