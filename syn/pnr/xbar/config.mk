@@ -14,6 +14,8 @@ export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION   = 40
-export CORE_ASPECT_RATIO  = 1
-export CORE_MARGIN        = 2
+# The crossbar has 7,466 signal pins at this size, a request and two response
+# lanes for every L1, so the die is set by its edge. The pin placer puts
+# about 10 pins on each micron of edge two tracks apart.
+export DIE_AREA           = 0 0 200 200
+export CORE_AREA          = 2 2 198 198
