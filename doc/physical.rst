@@ -1,0 +1,187 @@
+=================================
+Seedsnipe-TLB physical design
+=================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Flow
+====
+
+Seedsnipe-TLB is laid out one unit at a time with the stock
+OpenROAD-flow-scripts on the ASAP7 PDK, at 400 MHz (2.5 ns) on the one clock
+``clk``. The flow synthesizes each unit from the repository RTL with its own
+Yosys script (slang frontend), then floorplans, places, builds the clock
+tree, repairs setup and hold, routes and extracts parasitics with its default
+steps. Nothing in the flow itself is changed. Each unit is described by one
+configuration file and the constraints below, and the flow runs in a build
+folder outside the source tree (``$(PNR_BUILD)/<unit>``, by default
+``build/pnr/<unit>``).
+
+The settings shared by every unit are given below.
+
+==========================  ========================================  =======================================
+Setting                     Value                                     Use
+==========================  ========================================  =======================================
+``SYNTH_HDL_FRONTEND``      ``slang``                                 SystemVerilog frontend of Yosys
+``SYNTH_ARGS``              ``-noabc``                                no generic ABC pass before cell mapping
+``ADDER_MAP_FILE``          empty                                     adders left to ABC
+``ABC_CLOCK_PERIOD_IN_PS``  period of ``syn/sst.sdc`` (2500)          ABC delay target
+``CORNER``                  ``WC``                                    slow corner for synthesis
+``CORNERS``                 ``WC BC``                                 repair and sign-off at both corners
+``WC_LIB_FILES``            slow RVT libraries and the unit's macros  SS, 0.63 V, 100 C
+``BC_LIB_FILES``            fast RVT libraries and the unit's macros  FF, 0.77 V, 25 C
+``MACRO_PLACE_HALO``        ``2 2``                                   keep-out around the macros (um)
+``GDS_ALLOW_EMPTY``         ``fake.*``                                macros without layout
+==========================  ========================================  =======================================
+
+The files are listed below.
+
+============================  ======================================================
+File                          Contents
+============================  ======================================================
+``syn/pnr/common.mk``         settings shared by every unit
+``syn/pnr/<unit>/config.mk``  top module, build parameters and floorplan of one unit
+``syn/pnr/unit.sdc``          constraints of every unit laid out alone
+``syn/pnr/signoff.tcl``       pass criteria, read from the routed result
+``syn/pnr.mk``                ``make pnr`` and ``make pnr-<unit>``
+============================  ======================================================
+
+``make pnr-<unit>`` runs the flow for one unit and then ``signoff.tcl`` on its
+routed result, and fails when any criterion of section 3 is missed.
+``make pnr`` runs every unit in the order of section 2, one after another,
+prints every unit's summary and fails if any unit failed. ``FLOW_HOME`` must
+name the flow. ``PNR_CORES`` (default 2) sets the flow's thread count. These
+targets are not part of CI.
+
+Constraints
+-----------
+
+``syn/pnr/unit.sdc`` reads the same ``syn/sst.sdc`` as unit synthesis, so every
+unit port carries the unit port budget of the interface specification, with a
+separate minimum and maximum delay, and a port that is also a block port
+carries the block port budget. The one difference is the reset. Inside the
+block, a unit's ``rst_n`` is driven by the reset synchronizer flop, so it is
+given the budget of a flop-driven unit input (30 % maximum, 1.5 % minimum)
+and its release is timed for recovery and removal once the reset net has
+been buffered. The block port ``rst_n`` stays asynchronous and untimed, as in
+synthesis. There are no other timing exceptions.
+
+Layout units
+============
+
+A unit past about 40,000 cells is laid out at a reduced build size, because
+the flow needs about 18 GB for 60,000 cells on ASAP7. The units, their build
+parameters and the reason for each size are given below. The full-size cell
+counts are from ``make synth-<unit>``.
+
+=====  ======================  =============================  =========  ================  =============================================================
+Unit   Top module              Build parameters               Full size  Floorplan         Size laid out
+=====  ======================  =============================  =========  ================  =============================================================
+regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
+ring   ``sst_shootdown_ring``  16 cores, 4 slices             18,018     18 % utilization  full size, die sized for its 4,506 signal pins
+axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
+xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,466 signal pins
+l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
+pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
+slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
+=====  ======================  =============================  =========  ================  =============================================================
+
+Every die is square, with a 2 um margin (4 um for the slice) from the core
+to the die edge. The pin placer puts about ten pins on each micron of edge
+(M4 and M5, two tracks apart), so a unit with many ports is sized by its
+edge rather than its cells. The cell counts at the reduced sizes are measured
+by the layout runs.
+
+The slice reads the LEF and Liberty views of the ``fakeregfile_*`` macros
+through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The L1 and slice
+instances differ only in their identification parameter (``L1_ID``,
+``SLICE_ID``), and one of each is laid out.
+
+A reduced build leaves out the paths that grow with the core and slice
+counts: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
+over four slices and the L1's four slice ports. At full size these paths are
+timed before placement only, by ``make synth-<unit>``.
+
+Pass criteria
+=============
+
+``signoff.tcl`` loads the routed design (``6_final.odb``), its constraints
+(``6_final.sdc``) and the parasitics that the flow extracted
+(``6_final.spef``), with propagated clocks. A unit passes when every
+criterion below holds. A missing file or report, or a corner or path group
+with no path, fails the unit.
+
+=======================  ===================================================================
+Criterion                Rule
+=======================  ===================================================================
+routing                  every signal net with a driver and a load has wires
+router DRC               ``5_route_drc.rpt`` exists and lists no violation
+clock                    ``clk`` has the period of ``syn/sst.sdc`` (2500 ps)
+setup                    no negative slack at WC or BC
+hold                     no negative slack at WC or BC
+recovery and removal     timed at WC and BC, no negative slack
+port delays              every port but ``clk`` has a minimum and a maximum delay
+constraint check         no unclocked register, unconstrained endpoint or loop
+=======================  ===================================================================
+
+The summary is printed and kept in ``reports/asap7/<unit>/base/signoff.txt``
+of the unit's build folder. Run time and peak memory are summed from the
+flow's own step logs.
+
+Results
+=======
+
+Every figure below was printed by the named make target on the RTL of this
+repository. Cells exclude fillers, tap cells and decaps, and the area and
+utilization include every placed cell. The flow ran with two threads on a
+shared machine, and its time is the sum of the flow's own step times. The
+layout results are given below.
+
+====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+Unit  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
+====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+regs  8,970  1,276.1     44.1 %      58.0 x 58.0  0              0               5,964 s    3.3 GB       ``pnr-regs``
+====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+
+The worst slack of each check, in ps, is given below. Setup and hold TNS are
+0 at both corners.
+
+====  ======  =====  ====  ========  =======  ============
+Unit  Corner  Setup  Hold  Recovery  Removal  Target
+====  ======  =====  ====  ========  =======  ============
+regs  WC      405.0  31.5  1,124.4   54.3     ``pnr-regs``
+regs  BC      582.5  20.5  1,495.8   32.7     ``pnr-regs``
+====  ======  =====  ====  ========  =======  ============
+
+The register block passes every criterion. The flow repaired hold after
+clock tree synthesis with 520 hold buffers (its CTS log). ``s_apb_pslverr``
+missed the 2 % hold margin of the APB receiver by 1.3 ps at the fast corner
+before placement (``synth-regs``). A ``report_checks`` of the routed
+``pnr-regs`` result, run by hand, shows it met by 86.2 ps at BC and 217.4 ps
+at WC. Of the BC margin, 72 ps is the clock insertion delay to its flop, and
+the flow's output buffer adds 19 ps, so the path would meet the margin with
+an ideal clock as well.
+
+The shootdown ring has not finished its first layout, and the other units
+have not been laid out.
+
+Notes
+=====
+
+The fast-corner library of the simple cells carries one more timing arc on
+the XOR, XNOR and half-adder cells than the slow-corner library, and the flow
+prints warning STA-1111 for each. The extra arc is left unused at the fast
+corner, and both corners still time these cells through their other arcs.
+
+The register-file macros have one Liberty view, which is read at both
+corners.
+
+``SYNTH_ARGS = -noabc`` was compared on the register block at the flow's
+synthesis step (``pnr-regs``, and the flow's ``synth`` target run by hand
+with the setting empty): 8,169 cells and 1,166.1 um2 with it, 8,024 cells
+and 1,156.7 um2 without it. It does not reduce area there. It is kept for
+every unit, and the larger units have not been compared.
