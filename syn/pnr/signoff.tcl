@@ -233,7 +233,7 @@ lappend lines [format "%-10s %s" unit "$unit ($::env(DESIGN_NAME), $::env(VERILO
 lappend lines [format "%-10s %s" cells $cell_count]
 lappend lines [format "%-10s %.1f um2, %.1f %% of the core" area $area $utilization]
 lappend lines [format "%-10s %s" die $die_text]
-lappend lines [format "%-10s %d signal ports, min and max delay on each" ports $port_count]
+lappend lines [format "%-10s %d signal ports, %d delays missing" ports $port_count [llength $unbounded]]
 lappend lines [format "%-10s %d unrouted nets, %s router DRC violations" routing \
   [llength $unrouted] $drc_count]
 lappend lines [format "%-10s %.0f s, peak %.1f GB" flow $seconds [expr {$peak_kb / 1048576.0}]]
