@@ -144,7 +144,7 @@ layout results are given below.
 ====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 Unit  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
 ====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
-regs  8,970  1,276.1     44.1 %      58.0 x 58.0  0              0               5,964 s    3.3 GB       ``pnr-regs``
+regs  8,970  1,276.1     44.1 %      58.0 x 58.0  0              0               5,966 s    3.3 GB       ``pnr-regs``
 ====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
 The worst slack of each check, in ps, is given below. Setup and hold TNS are
