@@ -29,7 +29,7 @@ pnr-table:
 	  summary=$(PNR_BUILD)/$$unit/reports/asap7/$$unit/base/signoff.txt; \
 	  echo "-------------------------------------------------------------------------------"; \
 	  if [ -f $$summary ]; then cat $$summary; \
-	  elif [ -d $(PNR_BUILD)/$$unit ]; then echo "$$unit: no result, the flow stopped (see $(PNR_BUILD)/$$unit/logs)"; \
+	  elif [ -d $(PNR_BUILD)/$$unit ]; then echo "$$unit: no result, the flow stopped or is still running (see $(PNR_BUILD)/$$unit/logs)"; \
 	  else echo "$$unit: not run"; fi; \
 	done
 
