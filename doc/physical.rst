@@ -166,8 +166,23 @@ at WC. Of the BC margin, 72 ps is the clock insertion delay to its flop, and
 the flow's output buffer adds 19 ps, so the path would meet the margin with
 an ideal clock as well.
 
-The shootdown ring has not finished its first layout, and the other units
-have not been laid out.
+The shootdown ring stopped in clock tree synthesis (``pnr-ring``). After the
+clock tree was built, 4,148 endpoints missed hold, and the flow's hold repair
+stopped at its buffer limit after 5,423 buffers with a worst hold slack of
+-190 ps (``fence_msg_q[1774]/D``, a flop loaded straight from
+``core_fence_req``). The other units have not been laid out.
+
+The ring's failure comes from the constraints rather than the RTL. Port
+delays are measured from the ideal clock at the ``clk`` port, while the flops
+see the propagated clock tree, whose insertion delay is large on the ring's
+126 um die. An input held for its 125 ps minimum delay therefore reaches a
+flop before that flop's own clock edge. Inside the block the driving flop
+sits on the same clock tree, so the real path gains the same delay on both
+sides. Output hold is optimistic for the same reason, by the insertion delay
+of the driving flop. The constraints must give the port delays the clock
+latency of the unit's own tree (a virtual clock with that latency at each
+corner) before the ring is run again, and the register block result must
+then be repeated.
 
 Notes
 =====
