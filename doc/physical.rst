@@ -73,8 +73,8 @@ synthesis. There are no other timing exceptions.
 Layout units
 ============
 
-A unit past about 40,000 cells is laid out at a reduced build size, because
-the flow needs about 18 GB for 60,000 cells on ASAP7. The units, their build
+A unit past about 40,000 cells is laid out at a reduced build size, to keep
+the flow's memory within one machine. The units, their build
 parameters and the reason for each size are given below. The full-size cell
 counts are from ``make synth-<unit>``.
 
