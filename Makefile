@@ -139,6 +139,7 @@ TOP_CHECKS :=
 -include syn/synth.mk
 -include dv/spike.mk
 -include dv/formal/formal.mk
+-include syn/pnr.mk
 
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 
