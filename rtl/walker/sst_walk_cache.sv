@@ -109,9 +109,10 @@ module sst_walk_cache
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Host contexts use VMID zero in the VS cache. The G-stage kinds are only
-  // used by virtualized walks and do not keep the virtualization bit.
-  function automatic entry_t entry_key(sst_ctx_t ctx, logic [VPN_W-1:0] page, logic [1:0] level,
-                                       logic is_global);
+  // used by virtualized walks and do not keep the virtualization bit. The
+  // global bit belongs to an entry and is set by the insert alone, because a
+  // probe matches global entries of any ASID.
+  function automatic entry_t entry_key(sst_ctx_t ctx, logic [VPN_W-1:0] page, logic [1:0] level);
     entry_t key;
     key       = '0;
     key.level = level;
@@ -120,7 +121,6 @@ module sst_walk_cache
       key.virt = ctx.virt;
       key.vmid = ctx.virt ? ctx.vmid : '0;
       key.asid = ctx.asid;
-      key.is_global = is_global;
       key.mode = ctx.s1_mode;
       key.root = ctx.s1_root;
     end else begin
@@ -212,7 +212,7 @@ module sst_walk_cache
   logic                                 lookup_global;
   payload_t                             lookup_payload;
 
-  assign lookup_key = entry_key(pool_cache_lookup_ctx, pool_cache_lookup_page, 2'd0, 1'b0);
+  assign lookup_key = entry_key(pool_cache_lookup_ctx, pool_cache_lookup_page, 2'd0);
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_lookup
     logic context_ok;
@@ -312,13 +312,8 @@ module sst_walk_cache
   payload_t insert_payload_q;
 
   always_comb begin
-    insert_key = entry_key(
-      pool_cache_insert_ctx,
-      pool_cache_insert_page,
-      pool_cache_insert_level,
-      pool_cache_insert_global
-    );
-    if (!IS_VS) insert_key.is_global = 1'b0;
+    insert_key = entry_key(pool_cache_insert_ctx, pool_cache_insert_page, pool_cache_insert_level);
+    insert_key.is_global = IS_VS && pool_cache_insert_global;
   end
 
   logic insert_covered;
