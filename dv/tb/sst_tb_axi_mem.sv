@@ -134,7 +134,6 @@ module sst_tb_axi_mem
     end
     walker = arid % 8;
     if (walker >= N_WALKERS) env.error($sformatf("axi: read id %0d belongs to no walker", arid));
-    if (arlock != arid[3]) env.error($sformatf("axi: read id %0d has arlock %0b", arid, arlock));
     if (read_queue[arid].size() != 0 || writes_outstanding[arid] != 0) begin
       env.error($sformatf("axi: second access outstanding on id %0d", arid));
     end
@@ -147,7 +146,7 @@ module sst_tb_axi_mem
       env.error($sformatf("axi: write id %0d addr %h has len %0d size %0d burst %0d cache %b prot %b qos %0d",
                           awid, awaddr, awlen, awsize, awburst, awcache, awprot, awqos));
     end
-    if (!awlock || !awid[3] || (awid % 8) >= N_WALKERS) begin
+    if (!awlock || (awid % 8) >= N_WALKERS) begin
       env.error($sformatf("axi: write id %0d lock %0b is not an exclusive walker write", awid, awlock));
     end
     if (writes_outstanding[awid] != 0 || read_queue[awid].size() != 0) begin

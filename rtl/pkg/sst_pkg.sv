@@ -308,8 +308,11 @@ package sst_pkg;
   // ---------------------------------------------------------------------------
   // Walker pool to memory port
   // ---------------------------------------------------------------------------
+  // The AXI ID of an access is {bank, walker}. A walk makes all its
+  // accesses on one bank of its walker.
   typedef struct packed {
     logic [WALKER_ID_W-1:0] walker;
+    logic                   bank;
     sst_mem_op_e            op;
     logic [PA_W-1:0]        addr;
     logic [PTE_W-1:0]       wdata;
@@ -317,6 +320,7 @@ package sst_pkg;
 
   typedef struct packed {
     logic [WALKER_ID_W-1:0] walker;
+    logic                   bank;
     logic                   excl;
     logic [PTE_W-1:0]       rdata;
     logic                   error;
@@ -324,6 +328,7 @@ package sst_pkg;
 
   typedef struct packed {
     logic [WALKER_ID_W-1:0] walker;
+    logic                   bank;
     sst_mem_wr_status_e     status;
   } sst_mem_wr_rsp_t;
 

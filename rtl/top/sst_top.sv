@@ -305,6 +305,9 @@ module sst_top
   sst_mem_rd_rsp_t axi_pool_rd;
   logic            axi_pool_wr_valid;
   sst_mem_wr_rsp_t axi_pool_wr;
+  logic            [N_WALKERS-1:0] pool_axi_cancel;
+  logic            [N_WALKERS-1:0] axi_pool_wr_held;
+  logic            [N_WALKERS-1:0] axi_pool_wr_withdrawn;
 
   sst_walker_pool #(
     .N_SLICES  (N_SLICES),
@@ -325,6 +328,9 @@ module sst_top
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
     .axi_pool_wr           (axi_pool_wr),
+    .pool_axi_cancel       (pool_axi_cancel),
+    .axi_pool_wr_held      (axi_pool_wr_held),
+    .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),
     .ring_pool_msg_valid   (ring_pool_msg_valid),
     .ring_pool_msg         (ring_pool_msg),
     .ring_retire           (ring_retire),
@@ -348,6 +354,9 @@ module sst_top
     .axi_pool_rd        (axi_pool_rd),
     .axi_pool_wr_valid  (axi_pool_wr_valid),
     .axi_pool_wr        (axi_pool_wr),
+    .pool_axi_cancel    (pool_axi_cancel),
+    .axi_pool_wr_held   (axi_pool_wr_held),
+    .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),
     .m_axi_awid         (m_axi_awid),
     .m_axi_awaddr       (m_axi_awaddr),
     .m_axi_awlen        (m_axi_awlen),

@@ -33,7 +33,15 @@ module sst_walker_pool
     input  sst_mem_rd_rsp_t axi_pool_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            axi_pool_wr_valid,
+    // the bank of a write is always that of the walk awaiting it
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sst_mem_wr_rsp_t axi_pool_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // write withdrawal
+    output logic [N_WALKERS-1:0] pool_axi_cancel,
+    input  logic [N_WALKERS-1:0] axi_pool_wr_held,
+    input  logic [N_WALKERS-1:0] axi_pool_wr_withdrawn,
 
     // shootdown ring node
     input  logic                           ring_pool_msg_valid,
@@ -48,16 +56,18 @@ module sst_walker_pool
 
   localparam int unsigned WALKER_W = (N_WALKERS > 1) ? $clog2(N_WALKERS) : 1;
 
-  sst_ctx_state_e [N_WALKERS-1:0] ctx_state;
-  logic           [N_WALKERS-1:0] ctx_marked;
-  sst_walk_ctx_t  [N_WALKERS-1:0] ctx_walk;
-  sst_walk_land_t [N_WALKERS-1:0] ctx_land;
+  sst_ctx_state_e [N_WALKERS-1:0]      ctx_state;
+  logic           [N_WALKERS-1:0]      ctx_marked;
+  logic           [N_WALKERS-1:0]      ctx_bank;
+  logic           [N_WALKERS-1:0][1:0] ctx_draining;
+  sst_walk_ctx_t  [N_WALKERS-1:0]      ctx_walk;
+  sst_walk_land_t [N_WALKERS-1:0]      ctx_land;
 
   // ---------------------------------------------------------------------------
   // Port enable
   // ---------------------------------------------------------------------------
   // Low in reset and in the cycle it is released, so no walk is taken then.
-  logic                           active_q;
+  logic                                active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active_q <= 1'b0;
@@ -90,8 +100,9 @@ module sst_walker_pool
   logic                           offer_grant_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A context whose two banks both drain takes no walk.
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_free
-    assign ctx_free[walker] = (ctx_state[walker] == CTX_FREE);
+    assign ctx_free[walker] = (ctx_state[walker] == CTX_FREE) && !(&ctx_draining[walker]);
   end
 
   assign alloc_onehot  = ctx_free & ~(ctx_free - 1'b1);
@@ -186,16 +197,14 @@ module sst_walker_pool
   // Ring node
   // ---------------------------------------------------------------------------
   // Every walk the message may cover is marked at the end of the arrival
-  // cycle, the walk being accepted in that cycle included. Done follows one
-  // cycle later, when the marks are in place. The walk being accepted is
-  // neither stepped nor issued in that cycle, so only the marks of walks
-  // already held go to the step pipeline and the issue arbiter.
+  // cycle, the walk being accepted in that cycle included. The walk being
+  // accepted is neither stepped nor issued in that cycle, so only the marks
+  // of walks already held go to the step pipeline and the issue arbiter.
   logic [N_WALKERS-1:0] ctx_alloc;
   logic [N_WALKERS-1:0] ctx_mark_held;
   logic [N_WALKERS-1:0] ctx_mark_now;
   logic [N_WALKERS-1:0] step_marked;
   logic                 alloc_mark;
-  logic [MAX_CORES-1:0] ring_done_q;
 
   assign alloc_mark = ring_pool_msg_valid && sst_walk_marked_by(ring_pool_msg.fence, alloc_req.ctx);
 
@@ -210,9 +219,68 @@ module sst_walker_pool
 
   assign step_marked = ctx_marked | ctx_mark_held;
 
+  // Done is decided in the cycle after the arrival, when the memory port has
+  // seen the marks. A write that the port had already put on the bus by then
+  // cannot be withdrawn, so done waits for its response. A write still in the
+  // port is withdrawn in that cycle instead.
+  logic                                msg_valid_q;
+  logic [CORE_ID_W-1:0]                msg_issuer_q;
+  logic [N_WALKERS-1:0]                msg_cover_q;
+  logic [MAX_CORES-1:0]                done_wait_q;
+  logic [MAX_CORES-1:0]                done_blocked;
+  logic [MAX_CORES-1:0]                done_next;
+  logic [MAX_CORES-1:0]                ring_done_q;
+  logic [MAX_CORES-1:0]                msg_arrival;
+  logic [N_WALKERS-1:0][MAX_CORES-1:0] hold_q;
+  logic [N_WALKERS-1:0][MAX_CORES-1:0] hold_now;
+
+  assign msg_arrival = ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msg_valid_q <= 1'b0;
+    else msg_valid_q <= ring_pool_msg_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_pool_msg_valid) begin
+      msg_issuer_q <= ring_pool_msg.issuer;
+      msg_cover_q  <= ctx_mark_held;
+    end
+  end
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_hold
+    logic new_hold;
+
+    assign new_hold = msg_valid_q && msg_cover_q[walker];
+
+    for (genvar issuer = 0; issuer < MAX_CORES; issuer++) begin : g_issuer
+      assign hold_now[walker][issuer] = axi_pool_wr_held[walker]
+          && (hold_q[walker][issuer] || (new_hold && (msg_issuer_q == CORE_ID_W'(unsigned'(issuer)))));
+    end
+  end
+
+  always_comb begin
+    done_blocked = '0;
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      done_blocked |= hold_now[walker];
+    end
+  end
+
+  assign done_next = done_wait_q & ~done_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wait_q <= '0;
+      hold_q      <= '0;
+    end else begin
+      done_wait_q <= (done_wait_q & ~done_next) | msg_arrival;
+      hold_q      <= hold_now;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ring_done_q <= '0;
-    else ring_done_q <= ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0;
+    else ring_done_q <= done_next;
   end
 
   assign pool_ring_done = ring_done_q;
@@ -443,6 +511,7 @@ module sst_walker_pool
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_ctx_req
     assign ctx_req[walker].walker = WALKER_ID_W'(unsigned'(walker));
+    assign ctx_req[walker].bank   = ctx_bank[walker];
     assign ctx_req[walker].op     = ctx_walk[walker].mem_op;
     assign ctx_req[walker].addr   = ctx_walk[walker].mem_addr;
     assign ctx_req[walker].wdata  = ctx_walk[walker].mem_wdata;
@@ -472,6 +541,10 @@ module sst_walker_pool
   assign pool_axi_req_valid = req_valid_q;
   assign pool_axi_req       = req_q;
 
+  // The port withdraws a queued write of a marked walk. Only the walk that
+  // issued a write can be waiting on it, so the mark alone is enough.
+  assign pool_axi_cancel    = ctx_marked;
+
   // ---------------------------------------------------------------------------
   // Contexts
   // ---------------------------------------------------------------------------
@@ -488,25 +561,29 @@ module sst_walker_pool
     assign ctx_wr[walker]    = axi_pool_wr_valid && (axi_pool_wr.walker == ID);
 
     sst_walk_context u_ctx (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .pool_ctx_alloc    (ctx_alloc[walker]),
-        .pool_ctx_alloc_req(alloc_req),
-        .pool_ctx_mark     (ctx_mark_now[walker]),
-        .sched_ctx_select  (sched_select[walker]),
-        .step_ctx_wb_valid (ctx_wb[walker]),
-        .step_ctx_wb       (wb_walk),
-        .step_ctx_wb_state (wb_state),
-        .issue_ctx_grant   (ctx_grant[walker]),
-        .axi_ctx_rd_valid  (ctx_rd[walker]),
-        .axi_ctx_rd_data   (axi_pool_rd.rdata),
-        .axi_ctx_rd_error  (axi_pool_rd.error),
-        .axi_ctx_wr_valid  (ctx_wr[walker]),
-        .axi_ctx_wr_status (axi_pool_wr.status),
-        .ctx_state         (ctx_state[walker]),
-        .ctx_marked        (ctx_marked[walker]),
-        .ctx_walk          (ctx_walk[walker]),
-        .ctx_land          (ctx_land[walker])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .pool_ctx_alloc      (ctx_alloc[walker]),
+        .pool_ctx_alloc_req  (alloc_req),
+        .pool_ctx_mark       (ctx_mark_now[walker]),
+        .sched_ctx_select    (sched_select[walker]),
+        .step_ctx_wb_valid   (ctx_wb[walker]),
+        .step_ctx_wb         (wb_walk),
+        .step_ctx_wb_state   (wb_state),
+        .issue_ctx_grant     (ctx_grant[walker]),
+        .axi_ctx_rd_valid    (ctx_rd[walker]),
+        .axi_ctx_rd_bank     (axi_pool_rd.bank),
+        .axi_ctx_rd_data     (axi_pool_rd.rdata),
+        .axi_ctx_rd_error    (axi_pool_rd.error),
+        .axi_ctx_wr_valid    (ctx_wr[walker]),
+        .axi_ctx_wr_status   (axi_pool_wr.status),
+        .axi_ctx_wr_withdrawn(axi_pool_wr_withdrawn[walker]),
+        .ctx_state           (ctx_state[walker]),
+        .ctx_marked          (ctx_marked[walker]),
+        .ctx_bank            (ctx_bank[walker]),
+        .ctx_draining        (ctx_draining[walker]),
+        .ctx_walk            (ctx_walk[walker]),
+        .ctx_land            (ctx_land[walker])
     );
   end
 

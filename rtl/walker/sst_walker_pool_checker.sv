@@ -13,41 +13,54 @@ module sst_walker_pool_checker
     parameter  int unsigned N_WALKERS = 8,
     localparam int unsigned WALKER_W  = (N_WALKERS > 1) ? $clog2(N_WALKERS) : 1
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic            [ N_SLICES-1:0] slice_pool_walk_valid,
-    input sst_walk_req_t   [ N_SLICES-1:0] slice_pool_walk,
-    input logic            [ N_SLICES-1:0] pool_slice_walk_ready,
-    input logic            [ N_SLICES-1:0] pool_slice_rsp_valid,
-    input sst_walk_rsp_t                   pool_slice_rsp,
-    input logic                            pool_axi_req_valid,
-    input sst_mem_req_t                    pool_axi_req,
-    input logic                            axi_pool_req_ready,
-    input logic                            axi_pool_rd_valid,
-    // only the walker and kind of each response are checked
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic            [ N_SLICES-1:0]      slice_pool_walk_valid,
+    input sst_walk_req_t   [ N_SLICES-1:0]      slice_pool_walk,
+    input logic            [ N_SLICES-1:0]      pool_slice_walk_ready,
+    input logic            [ N_SLICES-1:0]      pool_slice_rsp_valid,
+    input sst_walk_rsp_t                        pool_slice_rsp,
+    input logic                                 pool_axi_req_valid,
+    input sst_mem_req_t                         pool_axi_req,
+    input logic                                 axi_pool_req_ready,
+    input logic                                 axi_pool_rd_valid,
+    // the status of a write is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input sst_mem_rd_rsp_t                 axi_pool_rd,
-    input logic                            axi_pool_wr_valid,
-    input sst_mem_wr_rsp_t                 axi_pool_wr,
+    input sst_mem_rd_rsp_t                      axi_pool_rd,
+    input logic                                 axi_pool_wr_valid,
+    input sst_mem_wr_rsp_t                      axi_pool_wr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input sst_ctx_state_e  [N_WALKERS-1:0] ctx_state,
-    input logic            [N_WALKERS-1:0] ctx_ready,
-    input logic            [N_WALKERS-1:0] ctx_free,
-    input logic            [N_WALKERS-1:0] sched_select,
-    input logic            [N_WALKERS-1:0] issue_grant,
-    input logic                            wb_valid,
-    input logic            [ WALKER_W-1:0] wb_walker,
-    input logic                            active_q,
-    input logic                            ring_pool_msg_valid,
+    input logic            [N_WALKERS-1:0]      axi_pool_wr_held,
+    input logic            [N_WALKERS-1:0]      axi_pool_wr_withdrawn,
+    input sst_ctx_state_e  [N_WALKERS-1:0]      ctx_state,
+    input logic            [N_WALKERS-1:0]      ctx_bank,
+    input logic            [N_WALKERS-1:0][1:0] ctx_draining,
+    input sst_walk_land_t  [N_WALKERS-1:0]      ctx_land,
+    input logic            [N_WALKERS-1:0]      step_marked,
+    input logic                                 insert_valid,
+    input logic                                 log_valid,
+    input logic                                 rsp_valid,
+    // only the dropped flag of a step result is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_walk_rsp_t                        rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [N_WALKERS-1:0]      ctx_ready,
+    input logic            [N_WALKERS-1:0]      ctx_free,
+    input logic            [N_WALKERS-1:0]      sched_select,
+    input logic            [N_WALKERS-1:0]      issue_grant,
+    input logic                                 wb_valid,
+    input logic            [ WALKER_W-1:0]      wb_walker,
+    input logic                                 active_q,
+    input logic                                 ring_pool_msg_valid,
     // the destination set is the ring's concern
     /* verilator lint_off UNUSEDSIGNAL */
-    input sst_inval_msg_t                  ring_pool_msg,
+    input sst_inval_msg_t                       ring_pool_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            [MAX_CORES-1:0] pool_ring_done,
-    input logic            [N_WALKERS-1:0] ctx_marked,
-    input logic            [N_WALKERS-1:0] issue_request,
-    input sst_walk_ctx_t   [N_WALKERS-1:0] ctx_walk,
-    input logic                            pool_regs_log_valid
+    input logic            [MAX_CORES-1:0]      pool_ring_done,
+    input logic            [N_WALKERS-1:0]      ctx_marked,
+    input logic            [N_WALKERS-1:0]      issue_request,
+    input sst_walk_ctx_t   [N_WALKERS-1:0]      ctx_walk,
+    input logic                                 pool_regs_log_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -80,36 +93,71 @@ module sst_walker_pool_checker
   end
 
   // ---------------------------------------------------------------------------
-  // Outstanding memory accesses per context
+  // Outstanding memory accesses per AXI ID
   // ---------------------------------------------------------------------------
-  logic [MAX_WALKERS-1:0] read_pending_q;
-  logic [MAX_WALKERS-1:0] excl_pending_q;
-  logic [MAX_WALKERS-1:0] ctx_waiting;
+  // An ID is {bank, walker}. A write keeps its ID until its response or its
+  // withdrawal.
+  localparam int unsigned N_IDS = 2 * MAX_WALKERS;
 
-  for (genvar walker = 0; walker < MAX_WALKERS; walker++) begin : g_waiting
-    if (walker < N_WALKERS) begin : g_used
-      assign ctx_waiting[walker] = (ctx_state[walker] == CTX_WAIT);
-    end else begin : g_unused
-      assign ctx_waiting[walker] = 1'b0;
-    end
-  end
-  logic req_fire;
-  logic req_excl;
+  logic                        req_fire;
+  logic [   AXI_ID_W-1:0]      req_id;
+  logic [   AXI_ID_W-1:0]      rd_id;
+  logic [   AXI_ID_W-1:0]      wr_id;
+  logic [      N_IDS-1:0]      id_busy_q;
+  logic [      N_IDS-1:0]      id_write_q;
+  logic [MAX_WALKERS-1:0]      write_bank_q;
+  logic [MAX_WALKERS-1:0]      withdrawn;
+  logic [MAX_WALKERS-1:0][1:0] draining;
+  logic [MAX_WALKERS-1:0]      waiting;
+  logic [MAX_WALKERS-1:0]      bank;
 
   assign req_fire = pool_axi_req_valid && axi_pool_req_ready;
-  assign req_excl = (pool_axi_req.op != MEM_READ);
+  assign req_id   = {pool_axi_req.bank, pool_axi_req.walker};
+  assign rd_id    = {axi_pool_rd.bank, axi_pool_rd.walker};
+  assign wr_id    = {axi_pool_wr.bank, axi_pool_wr.walker};
+
+  for (genvar walker = 0; walker < MAX_WALKERS; walker++) begin : g_walker_view
+    if (walker < N_WALKERS) begin : g_used
+      assign withdrawn[walker] = axi_pool_wr_withdrawn[walker];
+      assign draining[walker]  = ctx_draining[walker];
+      assign waiting[walker]   = (ctx_state[walker] == CTX_WAIT);
+      assign bank[walker]      = ctx_bank[walker];
+    end else begin : g_unused
+      assign withdrawn[walker] = 1'b0;
+      assign draining[walker]  = '0;
+      assign waiting[walker]   = 1'b0;
+      assign bank[walker]      = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pending_q <= '0;
-      excl_pending_q <= '0;
+      id_busy_q    <= '0;
+      id_write_q   <= '0;
+      write_bank_q <= '0;
     end else begin
-      if (axi_pool_rd_valid && !axi_pool_rd.excl) read_pending_q[axi_pool_rd.walker] <= 1'b0;
-      if (axi_pool_rd_valid && axi_pool_rd.excl) excl_pending_q[axi_pool_rd.walker] <= 1'b0;
-      if (axi_pool_wr_valid) excl_pending_q[axi_pool_wr.walker] <= 1'b0;
-      if (req_fire && !req_excl) read_pending_q[pool_axi_req.walker] <= 1'b1;
-      if (req_fire && req_excl) excl_pending_q[pool_axi_req.walker] <= 1'b1;
+      if (axi_pool_rd_valid) id_busy_q[rd_id] <= 1'b0;
+      if (axi_pool_wr_valid) id_busy_q[wr_id] <= 1'b0;
+      for (int unsigned walker = 0; walker < MAX_WALKERS; walker++) begin
+        if (withdrawn[walker]) id_busy_q[{write_bank_q[walker], WALKER_ID_W'(walker)}] <= 1'b0;
+      end
+      if (req_fire) begin
+        id_busy_q[req_id]  <= 1'b1;
+        id_write_q[req_id] <= (pool_axi_req.op == MEM_WRITE_EXCL);
+      end
+      if (req_fire && pool_axi_req.op == MEM_WRITE_EXCL)
+        write_bank_q[pool_axi_req.walker] <= pool_axi_req.bank;
     end
+  end
+
+  // accesses and writes outstanding per walker
+  logic [MAX_WALKERS-1:0][1:0] walker_busy;
+  logic [MAX_WALKERS-1:0][1:0] walker_write;
+
+  for (genvar walker = 0; walker < MAX_WALKERS; walker++) begin : g_walker_busy
+    assign walker_busy[walker] = {id_busy_q[MAX_WALKERS+walker], id_busy_q[walker]};
+    assign walker_write[walker] = walker_busy[walker]
+        & {id_write_q[MAX_WALKERS+walker], id_write_q[walker]};
   end
 
   // ---------------------------------------------------------------------------
@@ -208,11 +256,11 @@ module sst_walker_pool_checker
   // ---------------------------------------------------------------------------
   // Ring node
   // ---------------------------------------------------------------------------
-  // Done for a message comes the cycle after it, with every walk it may
-  // cover marked.
-  logic                       msg_valid_q;
-  logic       [CORE_ID_W-1:0] msg_issuer_q;
-  sst_fence_t                 msg_fence_q;
+  // Every walk a message may cover is marked in the cycle after it. Done
+  // comes once per message, not before the second cycle after it, and at the
+  // latest in the cycle after one in which no write was held.
+  logic       msg_valid_q;
+  sst_fence_t msg_fence_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) msg_valid_q <= 1'b0;
@@ -221,14 +269,37 @@ module sst_walker_pool_checker
 
   always_ff @(posedge clk) begin
     if (ring_pool_msg_valid) begin
-      msg_issuer_q <= ring_pool_msg.issuer;
-      msg_fence_q  <= ring_pool_msg.fence;
+      msg_fence_q <= ring_pool_msg.fence;
+    end
+  end
+
+  logic [MAX_CORES-1:0] done_pending_q;
+  logic [MAX_CORES-1:0] done_arrived_q;
+  logic                 held_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending_q <= '0;
+      done_arrived_q <= '0;
+      held_any_q     <= 1'b0;
+    end else begin
+      done_pending_q <= (done_pending_q & ~pool_ring_done)
+          | (ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0);
+      done_arrived_q <= ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0;
+      held_any_q <= |axi_pool_wr_held;
     end
   end
 
   a_done_after_message :
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_ring_done & ~(done_pending_q & ~done_arrived_q)) == '0);
+
+  a_message_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (|pool_ring_done) |-> (msg_valid_q && pool_ring_done == (MAX_CORES'(1'b1) << msg_issuer_q)));
+    ring_pool_msg_valid |-> !done_pending_q[ring_pool_msg.issuer]);
+
+  a_done_unless_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((done_pending_q & ~done_arrived_q & ~pool_ring_done) != '0) |-> held_any_q);
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_marks
     logic covered;
@@ -261,29 +332,132 @@ module sst_walker_pool_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     pool_axi_req_valid |-> (32'(pool_axi_req.walker) < N_WALKERS));
 
-  a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (req_fire && !req_excl) |-> !read_pending_q[pool_axi_req.walker]);
+  // One access per ID, so at most two per walker, and one write per walker.
+  a_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !id_busy_q[req_id]);
 
-  a_one_excl :
+  a_one_write_per_walker :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (req_fire && req_excl) |-> !excl_pending_q[pool_axi_req.walker]);
+    (req_fire && pool_axi_req.op == MEM_WRITE_EXCL) |-> (walker_write[pool_axi_req.walker] == '0));
 
   a_read_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (axi_pool_rd_valid && !axi_pool_rd.excl) |-> read_pending_q[axi_pool_rd.walker]);
-
-  a_excl_rsp_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (axi_pool_rd_valid && axi_pool_rd.excl) |-> excl_pending_q[axi_pool_rd.walker]);
+    axi_pool_rd_valid |-> id_busy_q[rd_id] && !id_write_q[rd_id]);
 
   a_write_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_pool_wr_valid |-> excl_pending_q[axi_pool_wr.walker]);
+    axi_pool_wr_valid |-> id_busy_q[wr_id] && id_write_q[wr_id]);
 
+  // The port only withdraws a write that the pool cancelled, and answers it
+  // then by withdrawal or by a write response, never both.
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_withdraw
+    logic [AXI_ID_W-1:0] write_id;
+
+    assign write_id = {write_bank_q[walker], WALKER_ID_W'(walker)};
+
+    a_withdrawn_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      withdrawn[walker] |-> id_busy_q[write_id] && id_write_q[write_id] && ctx_marked[walker]
+                            && !(axi_pool_wr_valid && wr_id == write_id));
+
+    a_held_is_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      axi_pool_wr_held[walker] |-> id_busy_q[write_id] && id_write_q[write_id]);
+  end
+
+  // A read returns to the bank its context waits on, or to a draining bank.
   a_rsp_context_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_pool_rd_valid |-> ctx_waiting[axi_pool_rd.walker]);
+    axi_pool_rd_valid |-> (waiting[axi_pool_rd.walker] && bank[axi_pool_rd.walker] == axi_pool_rd.bank)
+                          || draining[axi_pool_rd.walker][axi_pool_rd.bank]);
+
+  a_drain_not_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_pool_rd_valid && draining[axi_pool_rd.walker][axi_pool_rd.bank]
+      |-> !(waiting[axi_pool_rd.walker] && bank[axi_pool_rd.walker] == axi_pool_rd.bank));
+
+  // ---------------------------------------------------------------------------
+  // Draining reads
+  // ---------------------------------------------------------------------------
+  // A drain starts only from a marked context waiting on a read of that
+  // bank, and a draining bank holds an outstanding read.
+  logic           [N_WALKERS-1:0][      1:0] draining_q;
+  logic           [N_WALKERS-1:0]            drain_entry_q;
+  logic           [N_WALKERS-1:0]            drained_q;
+  sst_walk_land_t [N_WALKERS-1:0]            land_q;
+  logic           [N_WALKERS-1:0]            fresh_valid_q;
+  logic           [N_WALKERS-1:0][PTE_W-1:0] fresh_data_q;
+  logic           [N_WALKERS-1:0]            fresh_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q    <= '0;
+      drain_entry_q <= '0;
+      drained_q     <= '0;
+      fresh_valid_q <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+        draining_q[walker] <= ctx_draining[walker];
+        drain_entry_q[walker] <= ctx_marked[walker] && ctx_state[walker] == CTX_WAIT
+                                 && ctx_walk[walker].mem_op != MEM_WRITE_EXCL;
+        drained_q[walker]     <= axi_pool_rd_valid && 32'(axi_pool_rd.walker) == walker
+                                 && ctx_draining[walker][axi_pool_rd.bank];
+        if (axi_pool_rd_valid && 32'(axi_pool_rd.walker) == walker && ctx_state[walker] == CTX_WAIT
+            && ctx_bank[walker] == axi_pool_rd.bank) begin
+          fresh_valid_q[walker] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      land_q[walker] <= ctx_land[walker];
+      if (axi_pool_rd_valid && 32'(axi_pool_rd.walker) == walker && ctx_state[walker] == CTX_WAIT
+          && ctx_bank[walker] == axi_pool_rd.bank) begin
+        fresh_data_q[walker]  <= axi_pool_rd.rdata;
+        fresh_error_q[walker] <= axi_pool_rd.error;
+      end
+    end
+  end
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_drain
+    for (genvar drain_bank = 0; drain_bank < 2; drain_bank++) begin : g_bank
+      logic [AXI_ID_W-1:0] id;
+
+      assign id = {1'(unsigned'(drain_bank)), WALKER_ID_W'(unsigned'(walker))};
+
+      a_drain_start :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_draining[walker][drain_bank] && !draining_q[walker][drain_bank]
+          |-> drain_entry_q[walker] && ctx_bank[walker] == 1'(unsigned'(drain_bank)));
+
+      // The read may still wait at the port's input when the drain starts.
+      a_drain_outstanding :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_draining[walker][drain_bank]
+          |-> (id_busy_q[id] && !id_write_q[id]) || (pool_axi_req_valid && req_id == id));
+    end
+
+    // The landing register keeps its read data when a drained read returns.
+    a_drain_not_landed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drained_q[walker] |-> ctx_land[walker].rd_data == land_q[walker].rd_data
+                            && ctx_land[walker].rd_error == land_q[walker].rd_error);
+
+    // A step that uses read data uses the last read its context awaited.
+    a_step_data_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_select[walker] && ctx_state[walker] == CTX_READY && !ctx_marked[walker]
+        && ctx_walk[walker].step inside {STEP_S1_PTE, STEP_G_PTE, STEP_EXCL_READ}
+        |-> fresh_valid_q[walker] && ctx_land[walker].rd_data == fresh_data_q[walker]
+            && ctx_land[walker].rd_error == fresh_error_q[walker]);
+  end
+
+  // A marked walk's step inserts nothing, logs nothing and returns dropped.
+  a_marked_step_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_valid && step_marked[wb_walker] |-> !insert_valid && !log_valid && (!rsp_valid || rsp.dropped));
 
   // Flops are only known once reset has taken effect, hence the delay.
   a_no_walk_in_reset :
@@ -313,7 +487,17 @@ bind sst_walker_pool sst_walker_pool_checker #(
     .axi_pool_rd          (axi_pool_rd),
     .axi_pool_wr_valid    (axi_pool_wr_valid),
     .axi_pool_wr          (axi_pool_wr),
+    .axi_pool_wr_held     (axi_pool_wr_held),
+    .axi_pool_wr_withdrawn(axi_pool_wr_withdrawn),
     .ctx_state            (ctx_state),
+    .ctx_bank             (ctx_bank),
+    .ctx_draining         (ctx_draining),
+    .ctx_land             (ctx_land),
+    .step_marked          (step_marked),
+    .insert_valid         (insert_valid),
+    .log_valid            (log_valid),
+    .rsp_valid            (rsp_valid),
+    .rsp                  (rsp),
     .ctx_ready            (ctx_ready),
     .ctx_free             (ctx_free),
     .sched_select         (sched_select),

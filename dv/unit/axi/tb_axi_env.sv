@@ -6,7 +6,7 @@ module tb_axi_env
   import sst_pkg::*;
 #(
     parameter int unsigned N_WALKERS = 8,
-    parameter int unsigned CYCLES    = 21000
+    parameter int unsigned CYCLES    = 24000
 ) (
     input  logic clk,
     output logic done
@@ -80,69 +80,96 @@ module tb_axi_env
   logic            [    AXI_ID_W-1:0] seen_bid;
   logic            [             1:0] seen_bresp;
 
+  logic            [   N_WALKERS-1:0] cancel;
+  logic            [   N_WALKERS-1:0] wr_held;
+  logic            [   N_WALKERS-1:0] wr_withdrawn;
+
   sst_axi_port #(
       .N_WALKERS(N_WALKERS)
   ) u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pool_axi_req_valid(pool_axi_req_valid),
-      .pool_axi_req      (pool_axi_req),
-      .axi_pool_req_ready(axi_pool_req_ready),
-      .axi_pool_rd_valid (axi_pool_rd_valid),
-      .axi_pool_rd       (axi_pool_rd),
-      .axi_pool_wr_valid (axi_pool_wr_valid),
-      .axi_pool_wr       (axi_pool_wr),
-      .m_axi_awid        (awid),
-      .m_axi_awaddr      (awaddr),
-      .m_axi_awlen       (awlen),
-      .m_axi_awsize      (awsize),
-      .m_axi_awburst     (awburst),
-      .m_axi_awlock      (awlock),
-      .m_axi_awcache     (awcache),
-      .m_axi_awprot      (awprot),
-      .m_axi_awqos       (awqos),
-      .m_axi_awvalid     (awvalid),
-      .m_axi_awready     (awready),
-      .m_axi_wdata       (wdata),
-      .m_axi_wstrb       (wstrb),
-      .m_axi_wlast       (wlast),
-      .m_axi_wvalid      (wvalid),
-      .m_axi_wready      (wready),
-      .m_axi_bid         (bid),
-      .m_axi_bresp       (bresp),
-      .m_axi_bvalid      (bvalid),
-      .m_axi_bready      (bready),
-      .m_axi_arid        (arid),
-      .m_axi_araddr      (araddr),
-      .m_axi_arlen       (arlen),
-      .m_axi_arsize      (arsize),
-      .m_axi_arburst     (arburst),
-      .m_axi_arlock      (arlock),
-      .m_axi_arcache     (arcache),
-      .m_axi_arprot      (arprot),
-      .m_axi_arqos       (arqos),
-      .m_axi_arvalid     (arvalid),
-      .m_axi_arready     (arready),
-      .m_axi_rid         (rid),
-      .m_axi_rdata       (rdata),
-      .m_axi_rresp       (rresp),
-      .m_axi_rlast       (rlast),
-      .m_axi_rvalid      (rvalid),
-      .m_axi_rready      (rready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pool_axi_req_valid   (pool_axi_req_valid),
+      .pool_axi_req         (pool_axi_req),
+      .axi_pool_req_ready   (axi_pool_req_ready),
+      .axi_pool_rd_valid    (axi_pool_rd_valid),
+      .axi_pool_rd          (axi_pool_rd),
+      .axi_pool_wr_valid    (axi_pool_wr_valid),
+      .axi_pool_wr          (axi_pool_wr),
+      .pool_axi_cancel      (cancel),
+      .axi_pool_wr_held     (wr_held),
+      .axi_pool_wr_withdrawn(wr_withdrawn),
+      .m_axi_awid           (awid),
+      .m_axi_awaddr         (awaddr),
+      .m_axi_awlen          (awlen),
+      .m_axi_awsize         (awsize),
+      .m_axi_awburst        (awburst),
+      .m_axi_awlock         (awlock),
+      .m_axi_awcache        (awcache),
+      .m_axi_awprot         (awprot),
+      .m_axi_awqos          (awqos),
+      .m_axi_awvalid        (awvalid),
+      .m_axi_awready        (awready),
+      .m_axi_wdata          (wdata),
+      .m_axi_wstrb          (wstrb),
+      .m_axi_wlast          (wlast),
+      .m_axi_wvalid         (wvalid),
+      .m_axi_wready         (wready),
+      .m_axi_bid            (bid),
+      .m_axi_bresp          (bresp),
+      .m_axi_bvalid         (bvalid),
+      .m_axi_bready         (bready),
+      .m_axi_arid           (arid),
+      .m_axi_araddr         (araddr),
+      .m_axi_arlen          (arlen),
+      .m_axi_arsize         (arsize),
+      .m_axi_arburst        (arburst),
+      .m_axi_arlock         (arlock),
+      .m_axi_arcache        (arcache),
+      .m_axi_arprot         (arprot),
+      .m_axi_arqos          (arqos),
+      .m_axi_arvalid        (arvalid),
+      .m_axi_arready        (arready),
+      .m_axi_rid            (rid),
+      .m_axi_rdata          (rdata),
+      .m_axi_rresp          (rresp),
+      .m_axi_rlast          (rlast),
+      .m_axi_rvalid         (rvalid),
+      .m_axi_rready         (rready)
   );
 
   // ---------------------------------------------------------------------------
-  // Expected AXI requests, in pool order per channel
+  // Expected AXI requests
   // ---------------------------------------------------------------------------
+  // AR follows pool order. A write waits in its walker's slot and is put on
+  // AW and W together, and W follows the order of the AW presentations.
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [PA_W-1:0]     addr;
     logic                lock;
   } address_t;
 
-  address_t        expected_ar[$];
-  address_t        expected_aw[$];
-  logic     [63:0] expected_w [$];
+  typedef enum int {
+    SLOT_EMPTY,
+    SLOT_QUEUED,
+    SLOT_PRESENTED
+  } slot_state_e;
+
+  typedef struct {
+    slot_state_e         state;
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0]     addr;
+    logic [63:0]         data;
+    int unsigned         accepted;
+  } slot_t;
+
+  address_t        expected_ar [        $];
+  address_t        expected_aw [        $];
+  logic     [63:0] expected_w  [        $];
+  slot_t           slot        [N_WALKERS];
+  logic            withdraw_due[N_WALKERS];
+  logic            aw_was_held;
+  logic            w_was_held;
 
   // ---------------------------------------------------------------------------
   // Slave model
@@ -176,6 +203,7 @@ module tb_axi_env
     PHASE_W_STALL,
     PHASE_AW_STALL,
     PHASE_AR_STALL,
+    PHASE_CANCEL,
     PHASE_COUNT
   } phase_e;
 
@@ -196,6 +224,7 @@ module tb_axi_env
   int unsigned no_monitor_odds;
   int unsigned intruder_odds;
   int unsigned request_odds;
+  int unsigned cancel_odds;
 
   // coverage counters
   int unsigned count_reads;
@@ -205,19 +234,27 @@ module tb_axi_env
   int unsigned count_write_fail;
   int unsigned count_write_error;
   int unsigned count_read_error;
+  int unsigned count_read_resp            [          2] [4];
   int unsigned count_excl_okay;
   int unsigned count_out_of_order;
-  int unsigned count_w_before_aw;
   int unsigned count_full_rate;
-  int unsigned count_stall_reads   [PHASE_COUNT];
-  int unsigned count_stall_writes  [PHASE_COUNT];
-  int unsigned count_stall_passed  [PHASE_COUNT];
-  int unsigned count_channel_full;
+  int unsigned count_stall_reads          [PHASE_COUNT];
+  int unsigned count_stall_writes         [PHASE_COUNT];
+  int unsigned count_stall_passed         [PHASE_COUNT];
+  int unsigned count_both_banks;
+  int unsigned count_r_with_other_request;
+  int unsigned count_r_with_other_b;
+  int unsigned count_withdrawn;
+  int unsigned count_cancel_presented;
+  int unsigned count_cancel_reads;
+  int unsigned count_reset_both_banks;
+  int unsigned count_first_after_reset;
   int unsigned most_ar_waiting;
-  int unsigned most_aw_waiting;
-  int unsigned most_w_waiting;
+  int unsigned most_reads_on_bus;
+  int unsigned reads_on_bus;
   int unsigned issue_number;
   int unsigned last_returned_issue;
+  logic        first_after_reset;
 
   function automatic int unsigned word_of(logic [PA_W-1:0] addr);
     return int'(addr[3+:$clog2(MEM_WORDS)]);
@@ -230,6 +267,12 @@ module tb_axi_env
   // ---------------------------------------------------------------------------
   // Walker models
   // ---------------------------------------------------------------------------
+  // Each walker has two lanes, one per ID bank, and each lane runs reads and
+  // exclusive pairs one access at a time, as a walk and a draining read of
+  // the pool do. At most one lane of a walker has a write outstanding, and a
+  // cancelled walker sends no write.
+  localparam int unsigned N_LANES = 2 * N_WALKERS;
+
   typedef enum int {
     EXCL_IDLE,
     EXCL_READ,
@@ -238,13 +281,21 @@ module tb_axi_env
     EXCL_WANT_READ
   } excl_state_e;
 
-  logic                   read_busy     [N_WALKERS];
-  excl_state_e            excl_state    [N_WALKERS];
-  logic        [PA_W-1:0] excl_addr     [N_WALKERS];
-  logic        [    63:0] excl_data     [N_WALKERS];
-  int unsigned            excl_tries    [N_WALKERS];
-  int unsigned            issue_of_id   [    N_IDS];
+  logic                   read_busy     [N_LANES];
+  excl_state_e            excl_state    [N_LANES];
+  logic        [PA_W-1:0] excl_addr     [N_LANES];
+  logic        [    63:0] excl_data     [N_LANES];
+  int unsigned            excl_tries    [N_LANES];
+  int unsigned            issue_of_id   [  N_IDS];
   logic                   pool_accepted;
+
+  function automatic int unsigned lane_of(logic [AXI_ID_W-1:0] id);
+    return 2 * int'(id[WALKER_ID_W-1:0]) + int'(id[AXI_ID_W-1]);
+  endfunction
+
+  function automatic logic [AXI_ID_W-1:0] id_of(int unsigned lane);
+    return {1'(lane % 2), WALKER_ID_W'(lane / 2)};
+  endfunction
 
   function automatic logic [PA_W-1:0] random_addr();
     return MEM_BASE | PA_W'($urandom_range(0, MEM_WORDS - 1) << 3);
@@ -259,11 +310,19 @@ module tb_axi_env
     slave_w.delete();
     slave_writes.delete();
     for (int unsigned id = 0; id < N_IDS; id++) monitor_valid[id] = 1'b0;
-    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
-      read_busy[walker]  = 1'b0;
-      excl_state[walker] = EXCL_IDLE;
-      excl_tries[walker] = 0;
+    for (int unsigned lane = 0; lane < N_LANES; lane++) begin
+      read_busy[lane]  = 1'b0;
+      excl_state[lane] = EXCL_IDLE;
+      excl_tries[lane] = 0;
     end
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      slot[walker].state   = SLOT_EMPTY;
+      withdraw_due[walker] = 1'b0;
+    end
+    cancel             = '0;
+    aw_was_held        = 1'b0;
+    w_was_held         = 1'b0;
+    reads_on_bus       = 0;
     pool_axi_req_valid = 1'b0;
     pool_accepted      = 1'b0;
     rvalid             = 1'b0;
@@ -282,19 +341,28 @@ module tb_axi_env
     endcase
   endfunction
 
-  // A walker has one access outstanding at a time. In the AR stall the
-  // writers hold their writes until the readers have filled the AR buffer.
-  function automatic logic may_send(int unsigned walker);
-    logic held;
-    held = phase == PHASE_AR_STALL && phase_cycle < WRITE_RELEASE;
-    if (read_busy[walker] || excl_state[walker] inside {EXCL_READ, EXCL_WRITE}) return 1'b0;
-    if (held && role_of(walker) == ROLE_WRITER && excl_state[walker] == EXCL_WANT_WRITE)
-      return 1'b0;
+  function automatic logic write_outstanding(int unsigned walker);
+    return slot[walker].state != SLOT_EMPTY;
+  endfunction
+
+  // In the AR stall the writers hold their writes until the readers have
+  // filled the AR buffer.
+  function automatic logic may_send(int unsigned lane);
+    int unsigned walker;
+    logic        held;
+    walker = lane / 2;
+    held   = phase == PHASE_AR_STALL && phase_cycle < WRITE_RELEASE;
+    if (read_busy[lane] || excl_state[lane] inside {EXCL_READ, EXCL_WRITE}) return 1'b0;
+    if (excl_state[lane] == EXCL_WANT_WRITE) begin
+      if (write_outstanding(walker) || cancel[walker]) return 1'b0;
+      if (held && role_of(walker) == ROLE_WRITER) return 1'b0;
+    end
     return 1'b1;
   endfunction
 
-  // one new request when the port is free, from a random walker that may send
+  // one new request when the port is free, from a random lane that may send
   task automatic drive_pool();
+    int unsigned lane;
     int unsigned walker;
     int unsigned choice;
     int unsigned senders[$];
@@ -305,30 +373,32 @@ module tb_axi_env
       pool_accepted      = 1'b0;
     end
     if (pool_axi_req_valid || $urandom_range(0, 99) >= request_odds) return;
-    for (int unsigned candidate = 0; candidate < N_WALKERS; candidate++) begin
+    for (int unsigned candidate = 0; candidate < N_LANES; candidate++) begin
       if (may_send(candidate)) senders.push_back(candidate);
     end
     if (senders.size() == 0) return;
-    walker = senders[$urandom_range(0, senders.size()-1)];
+    lane   = senders[$urandom_range(0, senders.size()-1)];
+    walker = lane / 2;
     choice = $urandom_range(0, 2);
     role   = role_of(walker);
 
-    // a reader gives up a failed exclusive pair
-    if (role == ROLE_READER && excl_state[walker] == EXCL_WANT_READ) begin
-      excl_state[walker] = EXCL_IDLE;
-      excl_tries[walker] = 0;
+    // a reader gives up a failed exclusive pair, and so does a cancelled walker
+    if ((role == ROLE_READER || cancel[walker]) && excl_state[lane] == EXCL_WANT_READ) begin
+      excl_state[lane] = EXCL_IDLE;
+      excl_tries[lane] = 0;
     end
 
     pool_axi_req.walker = WALKER_ID_W'(walker);
+    pool_axi_req.bank   = 1'(lane % 2);
     pool_axi_req.wdata  = {$urandom, $urandom};
-    if (excl_state[walker] == EXCL_WANT_WRITE) begin
+    if (excl_state[lane] == EXCL_WANT_WRITE) begin
       pool_axi_req.op    = MEM_WRITE_EXCL;
-      pool_axi_req.addr  = excl_addr[walker];
-      pool_axi_req.wdata = excl_data[walker];
-    end else if (role != ROLE_READER
-                 && (choice == 0 || role == ROLE_WRITER || excl_state[walker] == EXCL_WANT_READ)) begin
-      pool_axi_req.op = MEM_READ_EXCL;
-      pool_axi_req.addr = (excl_state[walker] == EXCL_WANT_READ) ? excl_addr[walker] : random_addr();
+      pool_axi_req.addr  = excl_addr[lane];
+      pool_axi_req.wdata = excl_data[lane];
+    end else if (role != ROLE_READER && !cancel[walker]
+                 && (choice == 0 || role == ROLE_WRITER || excl_state[lane] == EXCL_WANT_READ)) begin
+      pool_axi_req.op   = MEM_READ_EXCL;
+      pool_axi_req.addr = (excl_state[lane] == EXCL_WANT_READ) ? excl_addr[lane] : random_addr();
     end else begin
       pool_axi_req.op   = MEM_READ;
       pool_axi_req.addr = random_addr();
@@ -337,30 +407,55 @@ module tb_axi_env
   endtask
 
   task automatic accept_pool();
-    int unsigned walker;
+    int unsigned                lane;
+    int unsigned                walker;
+    logic        [AXI_ID_W-1:0] id;
+    id     = {pool_axi_req.bank, pool_axi_req.walker};
+    lane   = lane_of(id);
     walker = int'(pool_axi_req.walker);
     case (pool_axi_req.op)
       MEM_READ: begin
-        read_busy[walker] = 1'b1;
-        expected_ar.push_back('{id: {1'b0, pool_axi_req.walker}, addr: pool_axi_req.addr,
-                              lock: 1'b0});
-        issue_of_id[{1'b0, pool_axi_req.walker}] = issue_number++;
+        read_busy[lane] = 1'b1;
+        expected_ar.push_back('{id: id, addr: pool_axi_req.addr, lock: 1'b0});
+        issue_of_id[id] = issue_number++;
       end
       MEM_READ_EXCL: begin
-        excl_state[walker] = EXCL_READ;
-        excl_addr[walker]  = pool_axi_req.addr;
-        expected_ar.push_back('{id: {1'b1, pool_axi_req.walker}, addr: pool_axi_req.addr,
-                              lock: 1'b1});
-        issue_of_id[{1'b1, pool_axi_req.walker}] = issue_number++;
+        excl_state[lane] = EXCL_READ;
+        excl_addr[lane]  = pool_axi_req.addr;
+        expected_ar.push_back('{id: id, addr: pool_axi_req.addr, lock: 1'b1});
+        issue_of_id[id] = issue_number++;
       end
       default: begin
-        excl_state[walker] = EXCL_WRITE;
-        expected_aw.push_back('{id: {1'b1, pool_axi_req.walker}, addr: pool_axi_req.addr,
-                              lock: 1'b1});
-        expected_w.push_back(pool_axi_req.wdata);
+        excl_state[lane] = EXCL_WRITE;
+        slot[walker] = '{
+            state: SLOT_QUEUED,
+            id: id,
+            addr: pool_axi_req.addr,
+            data: pool_axi_req.wdata,
+            accepted: cycle
+        };
       end
     endcase
     pool_accepted = 1'b1;
+  endtask
+
+  // The pool cancels a walker when its walk is marked and keeps the cancel
+  // until the walk has ended. Here a cancel lasts until the walker's write
+  // has been answered or withdrawn, or a few cycles when it has none.
+  int unsigned cancel_left[N_WALKERS];
+
+  task automatic drive_cancel();
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      if (cancel[walker]) begin
+        if (slot[walker].state == SLOT_EMPTY && cancel_left[walker] == 0) cancel[walker] = 1'b0;
+        else if (cancel_left[walker] > 0) cancel_left[walker]--;
+      end else if ($urandom_range(0, 999) < cancel_odds) begin
+        cancel[walker]      = 1'b1;
+        cancel_left[walker] = $urandom_range(1, 6);
+        if (slot[walker].state == SLOT_PRESENTED) count_cancel_presented++;
+        if (slot[walker].state == SLOT_EMPTY) count_cancel_reads++;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -451,32 +546,38 @@ module tb_axi_env
   // Checks, made just before the edge that samples the handshakes
   // ---------------------------------------------------------------------------
   task automatic check_cycle(logic full_rate);
-    logic room;
+    logic        room;
+    logic        aw_new;
+    logic        w_new;
+    int unsigned write_walker;
+
+    if (first_after_reset) begin
+      if (!(pool_axi_req_valid && axi_pool_req_ready))
+        $fatal(1, "axi W=%0d: request not accepted in the first cycle after reset", N_WALKERS);
+      count_first_after_reset++;
+      first_after_reset = 1'b0;
+    end
 
     if (pool_axi_req_valid && full_rate) begin
-      if (!axi_pool_req_ready)
-        $fatal(1, "axi W=%0d: request refused with every channel ready", N_WALKERS);
+      if (!axi_pool_req_ready) $fatal(1, "axi W=%0d: request refused at full rate", N_WALKERS);
       count_full_rate++;
     end
 
-    // Every channel buffers one request per walker, and a request waits
-    // only while some buffer is full.
-    room = expected_ar.size() < N_WALKERS && expected_aw.size() < N_WALKERS
-           && expected_w.size() < N_WALKERS;
+    // The AR buffer holds two reads per walker, and only AR can refuse.
+    room = expected_ar.size() < N_LANES;
     if (axi_pool_req_ready !== room) begin
-      $fatal(1, "axi W=%0d: request ready %b with %0d AR, %0d AW, %0d W waiting", N_WALKERS,
-             axi_pool_req_ready, expected_ar.size(), expected_aw.size(), expected_w.size());
+      $fatal(1, "axi W=%0d: request ready %b with %0d AR waiting", N_WALKERS, axi_pool_req_ready,
+             expected_ar.size());
     end
     if (pool_axi_req_valid && !room)
-      $fatal(1, "axi W=%0d: walker model sent with a buffer full", N_WALKERS);
-    if (!room) count_channel_full++;
+      $fatal(1, "axi W=%0d: walker model sent with AR full", N_WALKERS);
     if (expected_ar.size() > most_ar_waiting) most_ar_waiting = expected_ar.size();
-    if (expected_aw.size() > most_aw_waiting) most_aw_waiting = expected_aw.size();
-    if (expected_w.size() > most_w_waiting) most_w_waiting = expected_w.size();
-    if (arvalid !== (expected_ar.size() != 0) || awvalid !== (expected_aw.size() != 0)
-        || wvalid !== (expected_w.size() != 0)) begin
-      $fatal(1, "axi W=%0d: valid ar %b aw %b w %b with %0d AR, %0d AW, %0d W waiting", N_WALKERS,
-             arvalid, awvalid, wvalid, expected_ar.size(), expected_aw.size(), expected_w.size());
+    if (arvalid !== (expected_ar.size() != 0)) begin
+      $fatal(1, "axi W=%0d: valid ar %b with %0d AR waiting", N_WALKERS, arvalid,
+             expected_ar.size());
+    end
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      if (read_busy[2*walker] && read_busy[2*walker+1]) count_both_banks++;
     end
 
     // requests that a two-entry buffer on the stalled channel would refuse
@@ -484,17 +585,49 @@ module tb_axi_env
       logic is_write;
       is_write = (pool_axi_req.op == MEM_WRITE_EXCL);
       case (phase)
-        PHASE_W_STALL: if (!is_write && expected_w.size() >= 2) count_stall_passed[phase]++;
-        PHASE_AW_STALL: if (!is_write && expected_aw.size() >= 2) count_stall_passed[phase]++;
+        PHASE_W_STALL: if (!is_write && expected_w.size() >= 1) count_stall_passed[phase]++;
+        PHASE_AW_STALL: if (!is_write && expected_aw.size() >= 1) count_stall_passed[phase]++;
         PHASE_AR_STALL: if (is_write && expected_ar.size() >= 2) count_stall_passed[phase]++;
         default: ;
       endcase
     end
 
+    // withdrawals decided in the cycle before
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      if (wr_withdrawn[walker] !== withdraw_due[walker]) begin
+        $fatal(1, "axi W=%0d: walker %0d withdrawn %b, expected %b", N_WALKERS, walker,
+               wr_withdrawn[walker], withdraw_due[walker]);
+      end
+      if (withdraw_due[walker]) begin
+        slot[walker].state                   = SLOT_EMPTY;
+        excl_state[lane_of(slot[walker].id)] = EXCL_IDLE;
+        excl_tries[lane_of(slot[walker].id)] = 0;
+        count_withdrawn++;
+      end
+    end
+
+    // a new write on AW and W, from its walker's slot
+    aw_new = awvalid && !aw_was_held;
+    w_new  = wvalid && !w_was_held;
+    if (aw_new !== w_new) $fatal(1, "axi W=%0d: AW and W of a write presented apart", N_WALKERS);
+    if (aw_new) begin
+      write_walker = int'(awid[WALKER_ID_W-1:0]);
+      if (write_walker >= N_WALKERS || slot[write_walker].state != SLOT_QUEUED)
+        $fatal(1, "axi W=%0d: AW id %h presented with no write queued", N_WALKERS, awid);
+      if (awid !== slot[write_walker].id || awaddr !== slot[write_walker].addr
+          || wdata !== slot[write_walker].data) begin
+        $fatal(1, "axi W=%0d: write id %h addr %h data %h, expected %h %h %h", N_WALKERS, awid,
+               awaddr, wdata, slot[write_walker].id, slot[write_walker].addr,
+               slot[write_walker].data);
+      end
+      slot[write_walker].state = SLOT_PRESENTED;
+      expected_aw.push_back('{id: awid, addr: awaddr, lock: 1'b1});
+      expected_w.push_back(wdata);
+    end
+
     // requests
     if (arvalid && arready) begin
       address_t expected;
-      if (expected_ar.size() == 0) $fatal(1, "axi W=%0d: AR with nothing requested", N_WALKERS);
       expected = expected_ar.pop_front();
       if (arid !== expected.id || araddr !== expected.addr || arlock !== expected.lock) begin
         $fatal(1, "axi W=%0d: AR id %h addr %h lock %b, expected %h %h %b", N_WALKERS, arid,
@@ -506,11 +639,13 @@ module tb_axi_env
       end
       slave_reads.push_back('{id: arid, addr: araddr, lock: arlock, data: '0,
                             due: cycle + $urandom_range(1, max_latency)});
+      reads_on_bus++;
+      if (reads_on_bus > most_reads_on_bus) most_reads_on_bus = reads_on_bus;
     end
 
     if (awvalid && awready) begin
       address_t expected;
-      if (expected_aw.size() == 0) $fatal(1, "axi W=%0d: AW with nothing requested", N_WALKERS);
+      if (expected_aw.size() == 0) $fatal(1, "axi W=%0d: AW with nothing presented", N_WALKERS);
       expected = expected_aw.pop_front();
       if (awid !== expected.id || awaddr !== expected.addr || awlock !== 1'b1) begin
         $fatal(1, "axi W=%0d: AW id %h addr %h lock %b, expected %h %h", N_WALKERS, awid, awaddr,
@@ -525,14 +660,25 @@ module tb_axi_env
 
     if (wvalid && wready) begin
       logic [63:0] expected;
-      if (expected_w.size() == 0) $fatal(1, "axi W=%0d: W with nothing requested", N_WALKERS);
+      if (expected_w.size() == 0) $fatal(1, "axi W=%0d: W with nothing presented", N_WALKERS);
       expected = expected_w.pop_front();
       if (wdata !== expected || wstrb !== 8'hff || wlast !== 1'b1) begin
         $fatal(1, "axi W=%0d: W data %h strb %h last %b, expected %h", N_WALKERS, wdata, wstrb,
                wlast, expected);
       end
-      if (slave_aw.size() == 0 && !(awvalid && awready)) count_w_before_aw++;
       slave_w.push_back(wdata);
+    end
+
+    // same-cycle R and traffic on the other ID of the walker
+    if (rvalid && rready) begin
+      logic [AXI_ID_W-1:0] other;
+      other = {~rid[AXI_ID_W-1], rid[WALKER_ID_W-1:0]};
+      if (pool_axi_req_valid && axi_pool_req_ready && {pool_axi_req.bank, pool_axi_req.walker} == other
+          && pool_axi_req.op != MEM_WRITE_EXCL) begin
+        count_r_with_other_request++;
+      end
+      if (bvalid && bready && bid == other) count_r_with_other_b++;
+      reads_on_bus--;
     end
 
     // read responses, delivered to the pool one cycle after their transfer
@@ -542,35 +688,35 @@ module tb_axi_env
     if (seen_rvalid) begin
       logic        excl;
       logic        error;
-      int unsigned walker;
-      excl = seen_rid[AXI_ID_W-1];
-      walker = int'(seen_rid[WALKER_ID_W-1:0]);
-      error  = (seen_rresp == AXI_RESP_SLVERR) || (seen_rresp == AXI_RESP_DECERR)
-               || (excl && seen_rresp != AXI_RESP_EXOKAY);
-      if (axi_pool_rd.walker !== WALKER_ID_W'(walker) || axi_pool_rd.excl !== excl
-          || axi_pool_rd.rdata !== seen_rdata || axi_pool_rd.error !== error) begin
-        $fatal(1, "axi W=%0d: read response walker %0d excl %b error %b, expected %0d %b %b",
-               N_WALKERS, axi_pool_rd.walker, axi_pool_rd.excl, axi_pool_rd.error, walker, excl,
-               error);
+      int unsigned lane;
+      lane = lane_of(seen_rid);
+      excl = excl_state[lane] == EXCL_READ;
+      error = (seen_rresp == AXI_RESP_SLVERR) || (seen_rresp == AXI_RESP_DECERR)
+              || (excl && seen_rresp != AXI_RESP_EXOKAY);
+      if (!read_busy[lane] && !excl)
+        $fatal(1, "axi W=%0d: read data for id %h unasked", N_WALKERS, seen_rid);
+      if (axi_pool_rd.walker !== seen_rid[WALKER_ID_W-1:0] || axi_pool_rd.bank !== seen_rid[AXI_ID_W-1]
+          || axi_pool_rd.excl !== excl || axi_pool_rd.rdata !== seen_rdata || axi_pool_rd.error !== error) begin
+        $fatal(1,
+               "axi W=%0d: read response walker %0d bank %b excl %b error %b, expected id %h %b %b",
+               N_WALKERS, axi_pool_rd.walker, axi_pool_rd.bank, axi_pool_rd.excl,
+               axi_pool_rd.error, seen_rid, excl, error);
       end
       if (issue_of_id[seen_rid] < last_returned_issue) count_out_of_order++;
       last_returned_issue = issue_of_id[seen_rid];
       if (seen_rresp[1]) count_read_error++;
+      count_read_resp[seen_rid[AXI_ID_W-1]][seen_rresp]++;
       if (excl) begin
-        if (excl_state[walker] != EXCL_READ)
-          $fatal(1, "axi W=%0d: exclusive data for walker %0d unasked", N_WALKERS, walker);
         count_excl_reads++;
         if (seen_rresp == AXI_RESP_OKAY) count_excl_okay++;
         if (error) begin
-          excl_state[walker] = EXCL_IDLE;
+          excl_state[lane] = EXCL_IDLE;
         end else begin
-          excl_state[walker] = EXCL_WANT_WRITE;
-          excl_data[walker]  = seen_rdata | 64'h40;
+          excl_state[lane] = EXCL_WANT_WRITE;
+          excl_data[lane]  = seen_rdata | 64'h40;
         end
       end else begin
-        if (!read_busy[walker])
-          $fatal(1, "axi W=%0d: read data for walker %0d unasked", N_WALKERS, walker);
-        read_busy[walker] = 1'b0;
+        read_busy[lane] = 1'b0;
         count_reads++;
         if (stalled) count_stall_reads[phase]++;
       end
@@ -582,39 +728,59 @@ module tb_axi_env
       $fatal(1, "axi W=%0d: wr_valid %b", N_WALKERS, axi_pool_wr_valid);
     if (seen_bvalid) begin
       sst_mem_wr_status_e status;
+      int unsigned        lane;
       int unsigned        walker;
+      lane   = lane_of(seen_bid);
       walker = int'(seen_bid[WALKER_ID_W-1:0]);
       case (seen_bresp)
         AXI_RESP_EXOKAY: status = MEM_WR_DONE;
         AXI_RESP_OKAY:   status = MEM_WR_EXCL_FAIL;
         default:         status = MEM_WR_ERROR;
       endcase
-      if (axi_pool_wr.walker !== WALKER_ID_W'(walker) || axi_pool_wr.status !== status) begin
-        $fatal(1, "axi W=%0d: write response walker %0d status %0d, expected %0d %0d", N_WALKERS,
-               axi_pool_wr.walker, axi_pool_wr.status, walker, status);
+      if (axi_pool_wr.walker !== seen_bid[WALKER_ID_W-1:0] || axi_pool_wr.bank !== seen_bid[AXI_ID_W-1]
+          || axi_pool_wr.status !== status) begin
+        $fatal(
+            1, "axi W=%0d: write response walker %0d bank %b status %0d, expected id %h status %0d",
+            N_WALKERS, axi_pool_wr.walker, axi_pool_wr.bank, axi_pool_wr.status, seen_bid, status);
       end
-      if (excl_state[walker] != EXCL_WRITE)
-        $fatal(1, "axi W=%0d: write response for walker %0d unasked", N_WALKERS, walker);
+      if (excl_state[lane] != EXCL_WRITE || slot[walker].state != SLOT_PRESENTED)
+        $fatal(1, "axi W=%0d: write response for id %h unasked", N_WALKERS, seen_bid);
+      slot[walker].state = SLOT_EMPTY;
       count_writes++;
       if (stalled) count_stall_writes[phase]++;
       case (status)
         MEM_WR_DONE: begin
           count_write_done++;
-          excl_state[walker] = EXCL_IDLE;
-          excl_tries[walker] = 0;
+          excl_state[lane] = EXCL_IDLE;
+          excl_tries[lane] = 0;
         end
         MEM_WR_EXCL_FAIL: begin
           count_write_fail++;
-          excl_tries[walker]++;
-          excl_state[walker] = (excl_tries[walker] < MAX_RETRIES) ? EXCL_WANT_READ : EXCL_IDLE;
-          if (excl_state[walker] == EXCL_IDLE) excl_tries[walker] = 0;
+          excl_tries[lane]++;
+          excl_state[lane] = (excl_tries[lane] < MAX_RETRIES) ? EXCL_WANT_READ : EXCL_IDLE;
+          if (excl_state[lane] == EXCL_IDLE) excl_tries[lane] = 0;
         end
         default: begin
           count_write_error++;
-          excl_state[walker] = EXCL_IDLE;
-          excl_tries[walker] = 0;
+          excl_state[lane] = EXCL_IDLE;
+          excl_tries[lane] = 0;
         end
       endcase
+    end
+
+    // held from the presentation until the response reaches the pool
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      if (wr_held[walker] !== (slot[walker].state == SLOT_PRESENTED)) begin
+        $fatal(1, "axi W=%0d: walker %0d write held %b, slot state %s", N_WALKERS, walker,
+               wr_held[walker], slot[walker].state.name());
+      end
+    end
+
+    // A queued write of a cancelled walker is withdrawn at the next edge,
+    // unless the port put it on the bus at the edge before.
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      withdraw_due[walker] = cancel[walker] && slot[walker].state == SLOT_QUEUED
+                             && slot[walker].accepted < cycle;
     end
 
     seen_rvalid = rvalid;
@@ -624,6 +790,8 @@ module tb_axi_env
     seen_bvalid = bvalid;
     seen_bid    = bid;
     seen_bresp  = bresp;
+    aw_was_held = awvalid && !awready;
+    w_was_held  = wvalid && !wready;
 
     if (pool_axi_req_valid && axi_pool_req_ready) accept_pool();
   endtask
@@ -631,7 +799,8 @@ module tb_axi_env
   // reset state seen on every output
   task automatic check_quiet(string when);
     if (arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 || rready !== 1'b0 || bready !== 1'b0
-        || axi_pool_req_ready !== 1'b0) begin
+        || axi_pool_req_ready !== 1'b0 || axi_pool_rd_valid !== 1'b0 || axi_pool_wr_valid !== 1'b0
+        || wr_held !== '0 || wr_withdrawn !== '0) begin
       $fatal(1, "axi W=%0d: port active %s (ar %b aw %b w %b r %b b %b req %b)", N_WALKERS, when,
              arvalid, awvalid, wvalid, rready, bready, axi_pool_req_ready);
     end
@@ -641,6 +810,7 @@ module tb_axi_env
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic set_phase();
+    cancel_odds = 0;
     case (phase)
       PHASE_FULL_RATE: begin
         ready_odds = 100;
@@ -674,6 +844,15 @@ module tb_axi_env
         intruder_odds = 5;
         request_odds = 40;
       end
+      PHASE_CANCEL: begin
+        ready_odds = 40;
+        max_latency = 20;
+        error_odds = 4;
+        no_monitor_odds = 0;
+        intruder_odds = 10;
+        request_odds = 90;
+        cancel_odds = 60;
+      end
       default: begin
         ready_odds = 100;
         max_latency = 8;
@@ -688,6 +867,9 @@ module tb_axi_env
   // The reset always starts with a falling edge, because the model of an
   // asynchronous reset flop acts only on the edge.
   task automatic reset_port(int unsigned cycles);
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      if (read_busy[2*walker] && read_busy[2*walker+1]) count_reset_both_banks++;
+    end
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -705,47 +887,60 @@ module tb_axi_env
     wready              = 1'b1;
     pool_axi_req_valid  = 1'b1;
     pool_axi_req.walker = '0;
+    pool_axi_req.bank   = 1'b1;
     pool_axi_req.op     = MEM_READ;
     pool_axi_req.addr   = random_addr();
     pool_axi_req.wdata  = '0;
     #1;
     check_quiet("in the release cycle");
+    first_after_reset = 1'b1;
   endtask
 
   initial begin
-    done               = 1'b0;
-    rvalid             = 1'b0;
-    bvalid             = 1'b0;
-    rlast              = 1'b0;
-    rid                = '0;
-    rdata              = '0;
-    rresp              = '0;
-    bid                = '0;
-    bresp              = '0;
-    arready            = 1'b0;
-    awready            = 1'b0;
-    wready             = 1'b0;
-    pool_axi_req       = '0;
-    count_reads        = 0;
-    count_excl_reads   = 0;
-    count_writes       = 0;
-    count_write_done   = 0;
-    count_write_fail   = 0;
-    count_write_error  = 0;
-    count_read_error   = 0;
-    count_excl_okay    = 0;
-    count_out_of_order = 0;
-    count_w_before_aw  = 0;
-    count_full_rate    = 0;
-    count_channel_full = 0;
-    most_ar_waiting    = 0;
-    most_aw_waiting    = 0;
-    most_w_waiting     = 0;
+    done                       = 1'b0;
+    rvalid                     = 1'b0;
+    bvalid                     = 1'b0;
+    rlast                      = 1'b0;
+    rid                        = '0;
+    rdata                      = '0;
+    rresp                      = '0;
+    bid                        = '0;
+    bresp                      = '0;
+    arready                    = 1'b0;
+    awready                    = 1'b0;
+    wready                     = 1'b0;
+    pool_axi_req               = '0;
+    cancel                     = '0;
+    count_reads                = 0;
+    count_excl_reads           = 0;
+    count_writes               = 0;
+    count_write_done           = 0;
+    count_write_fail           = 0;
+    count_write_error          = 0;
+    count_read_error           = 0;
+    count_excl_okay            = 0;
+    count_out_of_order         = 0;
+    count_full_rate            = 0;
+    count_both_banks           = 0;
+    count_r_with_other_request = 0;
+    count_r_with_other_b       = 0;
+    count_withdrawn            = 0;
+    count_cancel_presented     = 0;
+    count_cancel_reads         = 0;
+    count_reset_both_banks     = 0;
+    count_first_after_reset    = 0;
+    most_ar_waiting            = 0;
+    most_reads_on_bus          = 0;
+    first_after_reset          = 1'b0;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned resp = 0; resp < 4; resp++) count_read_resp[bank][resp] = 0;
+    end
     for (int unsigned index = 0; index < PHASE_COUNT; index++) begin
       count_stall_reads[index]  = 0;
       count_stall_writes[index] = 0;
       count_stall_passed[index] = 0;
     end
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) cancel_left[walker] = 0;
     issue_number        = 0;
     last_returned_issue = 0;
     for (int unsigned word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
@@ -754,8 +949,11 @@ module tb_axi_env
     phase_cycle = 0;
     stalled     = 1'b0;
     set_phase();
+    reset_models();
     reset_port(3);
 
+    // The reset in mid-traffic waits for a walker with reads outstanding on
+    // both of its IDs.
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       phase = phase_e'((cycle / PHASE_CYCLES) % PHASE_COUNT);
       phase_cycle = cycle % PHASE_CYCLES;
@@ -764,9 +962,14 @@ module tb_axi_env
       set_phase();
 
       @(negedge clk);
-      if (cycle == CYCLES / 2 + 137) begin
-        reset_port(2);
-        continue;
+      if (cycle > CYCLES / 2 && count_reset_both_banks == 0) begin
+        for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+          if (read_busy[2*walker] && read_busy[2*walker+1]) begin
+            reset_port(2);
+            break;
+          end
+        end
+        if (count_reset_both_banks != 0) continue;
       end
       drive_slave();
       if (phase == PHASE_FULL_RATE) begin
@@ -781,6 +984,7 @@ module tb_axi_env
           default:        arready = 1'b0;
         endcase
       end
+      drive_cancel();
       drive_pool();
       #1;
       // the buffers need two cycles to drain what a slower phase left
@@ -789,32 +993,58 @@ module tb_axi_env
 
     if (count_reads == 0 || count_excl_reads == 0 || count_write_done == 0 || count_write_fail == 0
         || count_write_error == 0 || count_read_error == 0 || count_excl_okay == 0 || count_out_of_order == 0
-        || count_w_before_aw == 0 || count_full_rate == 0) begin
+        || count_full_rate == 0) begin
       $fatal(1, "axi W=%0d: a case was never reached", N_WALKERS);
     end
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      if (count_read_resp[bank][AXI_RESP_SLVERR] == 0 || count_read_resp[bank][AXI_RESP_DECERR] == 0)
+        $fatal(1, "axi W=%0d: SLVERR or DECERR never returned on bank %0d", N_WALKERS, bank);
+    end
+    if (count_both_banks == 0 || count_r_with_other_request == 0 || count_r_with_other_b == 0)
+      $fatal(1, "axi W=%0d: a walker never used both IDs at once", N_WALKERS);
+    if (count_withdrawn == 0 || count_cancel_presented == 0 || count_cancel_reads == 0)
+      $fatal(1, "axi W=%0d: a cancel case was never reached", N_WALKERS);
+    if (count_reset_both_banks == 0 || count_first_after_reset != 2)
+      $fatal(
+          1,
+          "axi W=%0d: reset with both IDs of a walker busy was not reached (%0d, %0d)",
+          N_WALKERS,
+          count_reset_both_banks,
+          count_first_after_reset
+      );
     if (count_stall_reads[PHASE_W_STALL] == 0 || count_stall_reads[PHASE_AW_STALL] == 0
-        || count_stall_writes[PHASE_AR_STALL] == 0 || count_channel_full == 0) begin
+        || count_stall_writes[PHASE_AR_STALL] == 0) begin
       $fatal(1, "axi W=%0d: no traffic beside a stalled channel", N_WALKERS);
     end
     if ((N_WALKERS >= 3 && (count_stall_passed[PHASE_W_STALL] == 0
                             || count_stall_passed[PHASE_AW_STALL] == 0))
         || (N_WALKERS - AR_WRITERS >= 2 && count_stall_passed[PHASE_AR_STALL] == 0)) begin
-      $fatal(1, "axi W=%0d: no request passed a stalled channel holding two", N_WALKERS);
+      $fatal(1, "axi W=%0d: no request passed a stalled channel", N_WALKERS);
     end
     $display(
         "axi W=%0d: %0d reads, %0d exclusive reads (%0d OKAY), %0d writes (%0d done, %0d failed, %0d errors)",
         N_WALKERS, count_reads, count_excl_reads, count_excl_okay, count_writes, count_write_done,
         count_write_fail, count_write_error);
     $display(
-        "axi W=%0d: %0d read errors, %0d out-of-order returns, %0d W before AW, %0d full-rate requests",
-        N_WALKERS, count_read_error, count_out_of_order, count_w_before_aw, count_full_rate);
+        "axi W=%0d: %0d read errors (bank 0: %0d SLVERR, %0d DECERR; bank 1: %0d SLVERR, %0d DECERR)",
+        N_WALKERS, count_read_error, count_read_resp[0][AXI_RESP_SLVERR],
+        count_read_resp[0][AXI_RESP_DECERR], count_read_resp[1][AXI_RESP_SLVERR],
+        count_read_resp[1][AXI_RESP_DECERR]);
+    $display("axi W=%0d: %0d out-of-order returns, %0d full-rate requests", N_WALKERS,
+             count_out_of_order, count_full_rate);
     $display(
-        "axi W=%0d: stalls W %0d reads %0d passed, AW %0d reads %0d passed, AR %0d writes %0d passed, %0d full",
+        "axi W=%0d: R beside a read request on the other ID %0d times, beside B on it %0d times",
+        N_WALKERS, count_r_with_other_request, count_r_with_other_b);
+    $display(
+        "axi W=%0d: %0d writes withdrawn, %0d cancels after presentation, %0d cancels with no write",
+        N_WALKERS, count_withdrawn, count_cancel_presented, count_cancel_reads);
+    $display(
+        "axi W=%0d: stalls W %0d reads %0d passed, AW %0d reads %0d passed, AR %0d writes %0d passed",
         N_WALKERS, count_stall_reads[PHASE_W_STALL], count_stall_passed[PHASE_W_STALL],
         count_stall_reads[PHASE_AW_STALL], count_stall_passed[PHASE_AW_STALL],
-        count_stall_writes[PHASE_AR_STALL], count_stall_passed[PHASE_AR_STALL], count_channel_full);
-    $display("axi W=%0d: most waiting %0d AR, %0d AW, %0d W", N_WALKERS, most_ar_waiting,
-             most_aw_waiting, most_w_waiting);
+        count_stall_writes[PHASE_AR_STALL], count_stall_passed[PHASE_AR_STALL]);
+    $display("MEASURE axi W=%0d: most reads outstanding on the bus %0d, most AR waiting %0d",
+             N_WALKERS, most_reads_on_bus, most_ar_waiting);
     done = 1'b1;
   end
 

@@ -33,6 +33,9 @@ module tb_walker
   sst_mem_rd_rsp_t              axi_pool_rd;
   logic                         axi_pool_wr_valid;
   sst_mem_wr_rsp_t              axi_pool_wr;
+  logic         [N_WALKERS-1:0] pool_axi_cancel;
+  logic         [N_WALKERS-1:0] axi_pool_wr_held;
+  logic         [N_WALKERS-1:0] axi_pool_wr_withdrawn;
   logic                         ring_pool_msg_valid;
   sst_inval_msg_t               ring_pool_msg;
   logic                         ring_msg_valid_q;
@@ -61,6 +64,9 @@ module tb_walker
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
     .axi_pool_wr           (axi_pool_wr),
+    .pool_axi_cancel       (pool_axi_cancel),
+    .axi_pool_wr_held      (axi_pool_wr_held),
+    .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),
     .ring_pool_msg_valid   (ring_pool_msg_valid),
     .ring_pool_msg         (ring_pool_msg),
     .ring_retire           (ring_retire),
@@ -120,51 +126,122 @@ module tb_walker
   // Memory responder
   // ---------------------------------------------------------------------------
   // Requests wait a random latency and complete in random order, one read
-  // and one write response per cycle. The exclusive monitor is per walker,
+  // and one write response per cycle. The exclusive monitor is per AXI ID,
   // and a competing writer rewrites a PTE right after an exclusive read of it
   // as many times as mem.competing says.
+  //
+  // Writes follow the memory port. A write waits in the port and is put on
+  // the bus after write_present_delay cycles, unless its walker is cancelled
+  // first, when it is withdrawn. A write on the bus is held until its
+  // response. Directed tests hold the responses of an ID, release one at a
+  // chosen edge, and make a read return a bus error or an invalid PTE.
+  localparam int N_IDS = 2 * MAX_WALKERS;
+
   typedef struct {
     sst_mem_req_t    req;
     longint unsigned due;
+    longint unsigned accepted;
+    bit              presented;
   } mem_pending_t;
 
   mem_pending_t pending[$];
-  bit           monitor_valid[N_WALKERS];
-  addr_t        monitor_addr[N_WALKERS];
+  bit           monitor_valid[N_IDS];
+  addr_t        monitor_addr[N_IDS];
+  int           write_present_delay = 0;
+  bit           hold_read[N_IDS];
+  bit           hold_write[N_IDS];
+  bit           release_read[N_IDS];
+  bit           release_write[N_IDS];
+  bit           error_read[N_IDS];
+  bit           poison_read[N_IDS];
+  bit           hold_ready;
+  int           withdrawn_count;
+  int           presented_count;
+  longint unsigned rd_cycle[N_IDS];
+  longint unsigned wr_cycle[N_IDS];
+  longint unsigned withdrawn_cycle[MAX_WALKERS];
+
+  function automatic int id_of(sst_mem_req_t req);
+    return int'({req.bank, req.walker});
+  endfunction
 
   function automatic void break_monitors(addr_t addr);
-    for (int walker = 0; walker < N_WALKERS; walker++) begin
-      if (monitor_valid[walker] && (monitor_addr[walker] >> 3) == (addr >> 3)) monitor_valid[walker] = 0;
+    for (int id = 0; id < N_IDS; id++) begin
+      if (monitor_valid[id] && (monitor_addr[id] >> 3) == (addr >> 3)) monitor_valid[id] = 0;
     end
   endfunction
 
+  // a released response goes first, a held one never
   function automatic int pick_due(bit want_write);
     int candidates[$];
     foreach (pending[index]) begin
-      if (pending[index].due <= cycle && ((pending[index].req.op == MEM_WRITE_EXCL) == want_write)) begin
-        candidates.push_back(index);
-      end
+      int id;
+      id = id_of(pending[index].req);
+      if ((pending[index].req.op == MEM_WRITE_EXCL) != want_write) continue;
+      if (want_write && !pending[index].presented) continue;
+      if (want_write ? release_write[id] : release_read[id]) return index;
+      if (want_write ? hold_write[id] : hold_read[id]) continue;
+      if (pending[index].due <= cycle) candidates.push_back(index);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  function automatic void clear_holds();
+    for (int id = 0; id < N_IDS; id++) begin
+      hold_read[id]     = 0;
+      hold_write[id]    = 0;
+      release_read[id]  = 0;
+      release_write[id] = 0;
+      error_read[id]    = 0;
+      poison_read[id]   = 0;
+    end
+    hold_ready          = 0;
+    write_present_delay = 0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending.delete();
-      foreach (monitor_valid[walker]) monitor_valid[walker] = 0;
-      axi_pool_req_ready <= 1'b0;
-      axi_pool_rd_valid  <= 1'b0;
-      axi_pool_wr_valid  <= 1'b0;
-      axi_pool_rd        <= '0;
-      axi_pool_wr        <= '0;
+      foreach (monitor_valid[id]) monitor_valid[id] = 0;
+      axi_pool_req_ready    <= 1'b0;
+      axi_pool_rd_valid     <= 1'b0;
+      axi_pool_wr_valid     <= 1'b0;
+      axi_pool_rd           <= '0;
+      axi_pool_wr           <= '0;
+      axi_pool_wr_held      <= '0;
+      axi_pool_wr_withdrawn <= '0;
     end else begin
-      int index;
+      int                   index;
+      logic [N_WALKERS-1:0] held;
+      logic [N_WALKERS-1:0] withdrawn;
+
+      // queued writes: withdrawn when cancelled, else put on the bus
+      held      = axi_pool_wr_held;
+      withdrawn = '0;
+      for (int entry = pending.size() - 1; entry >= 0; entry--) begin
+        sst_mem_req_t req;
+        req = pending[entry].req;
+        if (req.op != MEM_WRITE_EXCL || pending[entry].presented) continue;
+        if (pool_axi_cancel[req.walker] && pending[entry].accepted < cycle) begin
+          withdrawn[req.walker]       = 1'b1;
+          withdrawn_cycle[req.walker] = cycle + 1;
+          withdrawn_count++;
+          pending.delete(entry);
+        end else if (cycle >= pending[entry].accepted + longint'(write_present_delay)) begin
+          pending[entry].presented = 1;
+          pending[entry].due       = cycle + longint'($urandom_range(latency_max, 1));
+          held[req.walker]         = 1'b1;
+          presented_count++;
+        end
+      end
+      axi_pool_wr_withdrawn <= withdrawn;
 
       // accept
       if (pool_axi_req_valid && axi_pool_req_ready) begin
         op_count[pool_axi_req.op]++;
-        pending.push_back('{req: pool_axi_req, due: cycle + longint'($urandom_range(latency_max, 1))});
+        pending.push_back('{req: pool_axi_req, due: cycle + longint'($urandom_range(latency_max, 1)),
+                            accepted: cycle, presented: 0});
       end
 
       // read response
@@ -174,21 +251,26 @@ module tb_walker
         sst_mem_req_t    req;
         sst_mem_rd_rsp_t rsp;
         addr_t           addr;
+        int              id;
         req        = pending[index].req;
         addr       = addr_t'(req.addr);
+        id         = id_of(req);
         pending.delete(index);
+        release_read[id] = 0;
+        rd_cycle[id]     = cycle + 1;
         rsp.walker = req.walker;
+        rsp.bank   = req.bank;
         rsp.excl   = (req.op == MEM_READ_EXCL);
-        rsp.error  = mem.has_read_error(addr) || (rsp.excl && mem.has_excl_error(addr));
+        rsp.error  = error_read[id] || mem.has_read_error(addr) || (rsp.excl && mem.has_excl_error(addr));
         if (rsp.excl && mutate_on_excl.exists(addr >> 3)) begin
           mem.write(addr, mutate_on_excl[addr >> 3]);
           break_monitors(addr);
           mutate_on_excl.delete(addr >> 3);
         end
-        rsp.rdata = rsp.error ? 64'hdead_beef_dead_beef : mem.read(addr);
+        rsp.rdata = rsp.error ? 64'hdead_beef_dead_beef : (poison_read[id] ? '0 : mem.read(addr));
         if (rsp.excl && !rsp.error) begin
-          monitor_valid[req.walker] = 1;
-          monitor_addr[req.walker]  = addr;
+          monitor_valid[id] = 1;
+          monitor_addr[id]  = addr;
           if (mem.competing_fails(addr) > 0) begin
             mem.competing[addr >> 3]--;
             mem.write(addr, mem.read(addr));
@@ -199,20 +281,25 @@ module tb_walker
         axi_pool_rd       <= rsp;
       end
 
-      // write response
+      // write response, which ends the hold of its walker
       axi_pool_wr_valid <= 1'b0;
       index = pick_due(1);
       if (index >= 0) begin
         sst_mem_req_t    req;
         sst_mem_wr_rsp_t rsp;
         addr_t           addr;
+        int              id;
         req        = pending[index].req;
         addr       = addr_t'(req.addr);
+        id         = id_of(req);
         pending.delete(index);
+        release_write[id] = 0;
+        wr_cycle[id]      = cycle + 1;
         rsp.walker = req.walker;
+        rsp.bank   = req.bank;
         if (mem.has_write_error(addr)) begin
           rsp.status = MEM_WR_ERROR;
-        end else if (monitor_valid[req.walker] && (monitor_addr[req.walker] >> 3) == (addr >> 3)) begin
+        end else if (monitor_valid[id] && (monitor_addr[id] >> 3) == (addr >> 3)) begin
           mem.write(addr, req.wdata);
           break_monitors(addr);
           rsp.status = MEM_WR_DONE;
@@ -220,12 +307,14 @@ module tb_walker
           rsp.status = MEM_WR_EXCL_FAIL;
           excl_fails++;
         end
-        monitor_valid[req.walker] = 0;
+        monitor_valid[id] = 0;
+        held[req.walker]  = 1'b0;
         axi_pool_wr_valid <= 1'b1;
         axi_pool_wr       <= rsp;
       end
+      axi_pool_wr_held <= held;
 
-      axi_pool_req_ready <= ($urandom_range(99) < ready_percent);
+      axi_pool_req_ready <= !hold_ready && ($urandom_range(99) < ready_percent);
     end
   end
 
@@ -237,8 +326,6 @@ module tb_walker
   logic [MAX_CORES-1:0] retire_request;
   longint unsigned message_seen;
   bit              message_seen_valid;
-  bit              done_due;
-  logic [MAX_CORES-1:0] done_expect;
   int              done_count;
   int              drop_count;
   int              log_count[4];
@@ -267,24 +354,49 @@ module tb_walker
   assign ring_pool_msg_valid = ring_msg_valid_q || accept_message;
   assign ring_pool_msg = accept_message ? message_next : ring_msg_q;
 
-  // Done must pulse exactly in the cycle after each message, for its issuer.
-  // An exclusive first presented after the watched message is counted.
+  // Done pulses two cycles after each message, for its issuer, unless a
+  // write was on the bus in the cycle after the message. Then it may wait,
+  // but only until the cycle after the last such write is answered, and it
+  // ends a wait only in the cycle after one of them is answered.
+  longint unsigned done_arrival[MAX_CORES];
+  longint unsigned done_cycle[MAX_CORES];
+  bit              done_waiting[MAX_CORES];
+  logic [N_WALKERS-1:0] done_held[MAX_CORES];
+  logic [N_WALKERS-1:0] held_prev;
+  int              done_late;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_due   = 0;
       presenting = 0;
+      held_prev  = '0;
+      foreach (done_waiting[issuer]) done_waiting[issuer] = 0;
     end else begin
-      if (done_due && pool_ring_done != done_expect) begin
-        $fatal(1, "done %0h after the message, expected %0h", pool_ring_done, done_expect);
+      for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
+        if (done_waiting[issuer] && cycle == done_arrival[issuer] + 1) done_held[issuer] = axi_pool_wr_held;
+        if (pool_ring_done[issuer]) begin
+          if (!done_waiting[issuer]) $fatal(1, "done %0h without a message", pool_ring_done);
+          if (cycle < done_arrival[issuer] + 2) $fatal(1, "done for issuer %0d before the marks", issuer);
+          if (cycle > done_arrival[issuer] + 2) begin
+            if ((done_held[issuer] & ~held_prev) == '0 || done_held[issuer] == '0)
+              $fatal(1, "done for issuer %0d late with no write answered before it", issuer);
+            done_late++;
+          end
+          done_waiting[issuer] = 0;
+          done_cycle[issuer]   = cycle;
+          done_count++;
+        end else if (done_waiting[issuer] && cycle >= done_arrival[issuer] + 2
+                     && (done_held[issuer] & held_prev) == '0) begin
+          $fatal(1, "no done for issuer %0d after the message at cycle %0d", issuer, done_arrival[issuer]);
+        end
       end
-      if (!done_due && pool_ring_done != '0) $fatal(1, "done %0h without a message", pool_ring_done);
-      if (done_due) done_count++;
-      done_due = ring_pool_msg_valid;
-      done_expect = MAX_CORES'(1) << ring_pool_msg.issuer;
       if (ring_pool_msg_valid) begin
+        if (done_waiting[ring_pool_msg.issuer]) $fatal(1, "second message of issuer %0d", ring_pool_msg.issuer);
+        done_waiting[ring_pool_msg.issuer] = 1;
+        done_arrival[ring_pool_msg.issuer] = cycle;
         message_seen       = cycle;
         message_seen_valid = 1;
       end
+      held_prev = axi_pool_wr_held;
 
       if (pool_axi_req_valid && !presenting) begin
         presenting    = 1;
@@ -591,6 +703,18 @@ module tb_walker
   int cov_wait_at_bound;
   int cov_contended_offers;
 
+  logic [2:0] offer_unmodelled;
+  int         offer_skipped;
+
+  function automatic bit both_ids_busy();
+    int count[MAX_WALKERS];
+    foreach (count[walker]) count[walker] = 0;
+    foreach (pending[index]) count[pending[index].req.walker]++;
+    if (pool_axi_req_valid) count[pool_axi_req.walker]++;
+    foreach (count[walker]) if (count[walker] > 1) return 1;
+    return 0;
+  endfunction
+
   function automatic int next_in_turn(logic [N_SLICES-1:0] request, int last);
     for (int step = 1; step <= N_SLICES; step++) begin
       if (request[(last + step) % N_SLICES]) return (last + step) % N_SLICES;
@@ -600,6 +724,7 @@ module tb_walker
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      offer_unmodelled = '0;
       model_busy       = 0;
       model_active     = 0;
       model_last       = N_SLICES - 1;
@@ -633,6 +758,15 @@ module tb_walker
       end
       free = N_WALKERS - model_busy + int'(rsp_slice >= 0);
       if (free < 0 || free > N_WALKERS) $fatal(1, "cycle %0d: %0d walkers free in the model", cycle, free);
+
+      // A walker with accesses on both IDs may have no free ID, which the
+      // model does not know, so then it follows the design's offer.
+      offer_unmodelled = (offer_unmodelled << 1) | 3'(both_ids_busy());
+      if (offer_unmodelled != '0) begin
+        model_offer = pool_slice_walk_ready;
+        if (offered >= 0) model_last = offered;
+        offer_skipped++;
+      end
 
       // offer against the model
       if (pool_slice_walk_ready !== model_offer) begin
@@ -1994,11 +2128,19 @@ module tb_walker
       if (++waited > TIMEOUT) $fatal(1, "G leaf read of the leaf table never issued");
     end
     send_message(fence_of(FENCE_G_GPA, 1, 5, 0, leaf_table), 9);
+    if (!race_pending) $fatal(1, "G leaf read returned before the message");
     wait_idle();
     retire(9);
     race_addr = 0;
-    if (race_pending) $fatal(1, "G leaf read returned before the message");
     if (!item.dropped) $fatal(1, "walk with the G read in flight not dropped");
+
+    // the walk returned at once, and its read drains afterwards
+    waited = 0;
+    while (race_pending) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "drained G leaf read never returned");
+    end
+    repeat (4) @(negedge clk);
     for (int entry = 0; entry < 32; entry++) begin
       if (u_dut.u_ptp_cache.valid_q[entry] && u_dut.u_ptp_cache.entry_q[entry].page == VPN_W'(leaf_table >> 12)) begin
         $fatal(1, "table page inserted after the GPA message");
@@ -2041,11 +2183,292 @@ module tb_walker
   endtask
 
   // ---------------------------------------------------------------------------
+  // Draining reads and held writes
+  // ---------------------------------------------------------------------------
+  int same_cycle_request;
+  int same_cycle_write;
+  int marked_between;
+
+  // ID of a read of this walker waiting in the responder, or -1
+  function automatic int read_waiting(int walker, int skip = -1);
+    foreach (pending[index]) begin
+      if (int'(pending[index].req.walker) == walker && pending[index].req.op != MEM_WRITE_EXCL
+          && id_of(pending[index].req) != skip)
+        return id_of(pending[index].req);
+    end
+    return -1;
+  endfunction
+
+  function automatic int write_waiting(int walker, bit on_bus);
+    foreach (pending[index]) begin
+      if (int'(pending[index].req.walker) == walker && pending[index].req.op == MEM_WRITE_EXCL
+          && pending[index].presented == on_bus)
+        return id_of(pending[index].req);
+    end
+    return -1;
+  endfunction
+
+  task automatic hold_walker(int walker, bit on);
+    hold_read[walker]               = on;
+    hold_read[walker + MAX_WALKERS] = on;
+  endtask
+
+  // A walk that walker 0 takes and that a message marks while its read is
+  // held. It comes back dropped at once, leaving the read to drain.
+  task automatic drained_walk(sst_ctx_t ctx, addr_t vpn, int issuer, inout int drained_id);
+    walk_item item;
+    int       waited;
+    item = queue_walk(ctx, vpn, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (read_waiting(0) < 0 || (drained_id >= 0 && read_waiting(0, drained_id) < 0)) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "walk took no read on walker 0");
+    end
+    drained_id = (drained_id >= 0) ? read_waiting(0, drained_id) : read_waiting(0);
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), issuer);
+    waited = 0;
+    while (!item.done) begin
+      @(negedge clk);
+      if (++waited > 40) $fatal(1, "marked walk waiting on a read not returned at once");
+    end
+    if (!item.dropped) $fatal(1, "marked walk not dropped");
+    retire(issuer);
+  endtask
+
+  task automatic test_drain();
+    addr_t    root;
+    sst_ctx_t ctx;
+    walk_item item;
+    walk_item others[$];
+    addr_t    slot;
+    int       first;
+    int       second;
+    int       waited;
+    int       logged;
+    int       presented;
+    longint unsigned message_cycle;
+
+    $display("draining reads and held writes");
+    root = builder.host_pages(1);
+    ctx  = host_ctx(MODE_SV39, root);
+    for (int page = 0; page < 16; page++) begin
+      void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00d00 + page, 0, make_pte('h7_0d00 + page, LEAF_RWX)));
+    end
+    exact_mode    = 0;
+    ready_percent = 100;
+    latency_max   = 2;
+    clear_holds();
+
+    // drained read answered while the next walk presents its read on the
+    // other ID, with an invalid PTE as data that must not land
+    flush_caches();
+    hold_walker(0, 1);
+    first = -1;
+    drained_walk(ctx, 'h00d00, 3, first);
+    hold_read[first ^ MAX_WALKERS] = 0;
+    poison_read[first]             = 1;
+    hold_ready                     = 1;
+    item = queue_walk(ctx, 'h00d01, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    waited = 0;
+    while (!(pool_axi_req_valid && id_of(pool_axi_req) == (first ^ MAX_WALKERS))) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "next walk took no read on the other ID");
+    end
+    release_read[first] = 1;
+    @(negedge clk);
+    if (axi_pool_rd_valid && int'({axi_pool_rd.bank, axi_pool_rd.walker}) == first && pool_axi_req_valid
+        && id_of(pool_axi_req) == (first ^ MAX_WALKERS)) same_cycle_request++;
+    hold_ready = 0;
+    wait_idle();
+    if (!item.done || item.got.fault != FAULT_NONE || item.got.leaf.ppn != PPN_W'('h7_0d01))
+      $fatal(1, "walk beside a drained read: %s", out_text(item.got));
+    clear_holds();
+
+    // drained read answered in the cycle the next walk's write response
+    // returns on the other ID
+    flush_caches();
+    slot = builder.map(0, 0, root >> 12, MODE_SV39, 'h00d18, 0, make_pte('h7_0d18, V | R | W));
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    hold_walker(0, 1);
+    first = -1;
+    drained_walk(ctx, 'h00d02, 4, first);
+    hold_read[first ^ MAX_WALKERS]  = 0;
+    hold_write[first ^ MAX_WALKERS] = 1;
+    poison_read[first]              = 1;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    waited = 0;
+    while (write_waiting(0, 1) != (first ^ MAX_WALKERS)) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "next walk sent no write on the other ID");
+    end
+    release_read[first]               = 1;
+    release_write[first ^ MAX_WALKERS] = 1;
+    @(negedge clk);
+    if (axi_pool_rd_valid && int'({axi_pool_rd.bank, axi_pool_rd.walker}) == first && axi_pool_wr_valid
+        && int'({axi_pool_wr.bank, axi_pool_wr.walker}) == (first ^ MAX_WALKERS)) same_cycle_write++;
+    wait_idle();
+    if (!item.done || item.got.fault != FAULT_NONE || !mem.read(slot)[6])
+      $fatal(1, "A/D walk beside a drained read: %s, PTE %0h", out_text(item.got), mem.read(slot));
+    clear_holds();
+    if (same_cycle_request == 0 || same_cycle_write == 0) $fatal(1, "drained read not answered beside the other ID");
+    $display("  drained read answered beside the next walk's read request and beside its write response");
+
+    // A drained read that returns a bus error is discarded, not logged.
+    flush_caches();
+    hold_walker(0, 1);
+    first = -1;
+    drained_walk(ctx, 'h00d03, 5, first);
+    logged = log_count[LOG_ACCESS];
+    error_read[first]   = 1;
+    release_read[first] = 1;
+    repeat (8) @(negedge clk);
+    clear_holds();
+    item = queue_walk(ctx, 'h00d04, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    wait_idle();
+    if (log_count[LOG_ACCESS] != logged || item.got.fault != FAULT_NONE)
+      $fatal(1, "drained read with a bus error reached the log or the next walk");
+    $display("  drained read answered with a bus error: discarded, nothing logged");
+
+    // message between the exclusive read and the write, swept over the delay
+    for (int delay = 0; delay < 8; delay++) begin
+      int excl_id;
+      flush_caches();
+      mem.write(slot, make_pte('h7_0d18, V | R | W));
+      presented = op_count[MEM_WRITE_EXCL];
+      item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+      item.covered = 1;
+      waited = 0;
+      while (!(axi_pool_rd_valid && axi_pool_rd.excl)) begin
+        @(negedge clk);
+        if (++waited > TIMEOUT) $fatal(1, "no exclusive read");
+      end
+      repeat (delay) @(negedge clk);
+      excl_watch      = 1;
+      excl_watch_from = ~longint'(0);
+      send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), 6);
+      excl_watch_from = item.drop_after;
+      wait_idle();
+      retire(6);
+      excl_watch = 0;
+      if (excl_after_mark != 0) $fatal(1, "write presented after the mark");
+      if (item.dropped && op_count[MEM_WRITE_EXCL] == presented) marked_between++;
+    end
+    if (marked_between == 0) $fatal(1, "no walk marked between its exclusive read and write");
+    $display("  marked between exclusive read and write: %0d of 8 delays, no write", marked_between);
+
+    // A write still in the port when the walk is marked is withdrawn, and
+    // done does not wait.
+    flush_caches();
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    write_present_delay = 40;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (write_waiting(0, 0) < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write in the port");
+    end
+    first     = withdrawn_count;
+    presented = presented_count;
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), 7);
+    wait_idle();
+    retire(7);
+    if (withdrawn_count != first + 1 || presented_count != presented || !item.dropped || mem.read(slot)[6])
+      $fatal(1, "queued write not withdrawn: %0d withdrawn, dropped %0b", withdrawn_count - first, item.dropped);
+    clear_holds();
+    $display("  write queued in the port withdrawn, walk dropped, done not held");
+
+    // A write on the bus holds done until its response.
+    flush_caches();
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    for (int id = 0; id < N_IDS; id++) hold_write[id] = 1;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (write_waiting(0, 1) < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write on the bus");
+    end
+    first = write_waiting(0, 1);
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), 8);
+    message_cycle = done_arrival[8];
+    repeat (30) @(negedge clk);
+    if (!done_waiting[8]) $fatal(1, "done before the held write was answered");
+    release_write[first] = 1;
+    waited = 0;
+    while (done_waiting[8]) begin
+      @(negedge clk);
+      if (++waited > 10) $fatal(1, "done not sent after the write response");
+    end
+    if (done_cycle[8] != wr_cycle[first] + 1)
+      $fatal(1, "done in cycle %0d, write response in %0d", done_cycle[8], wr_cycle[first]);
+    wait_idle();
+    retire(8);
+    if (!item.dropped) $fatal(1, "walk with a held write not dropped");
+    clear_holds();
+    $display("  write on the bus held done for %0d cycles, done the cycle after the response",
+             done_cycle[8] - message_cycle);
+
+    // Both IDs of walker 0 draining: it takes no walk, and with every other
+    // walker busy no ready is offered.
+    flush_caches();
+    for (int walker = 0; walker < N_WALKERS; walker++) hold_walker(walker, 1);
+    first = -1;
+    drained_walk(ctx, 'h00d05, 9, first);
+    second = first;
+    drained_walk(ctx, 'h00d06, 10, second);
+    if ((second ^ first) != MAX_WALKERS) $fatal(1, "second walk of walker 0 not on its other ID");
+    others.delete();
+    for (int walk = 1; walk < N_WALKERS; walk++) begin
+      others.push_back(queue_walk(ctx, 'h00d06 + walk, ACCESS_LOAD, PRIV_S, 0, 0, 0, walk % N_SLICES));
+    end
+    foreach (others[index]) wait_accepted(others[index]);
+    repeat (4) @(negedge clk);
+    if (read_waiting(0, first) >= 0 && read_waiting(0, first) != second) $fatal(1, "walker 0 took a walk");
+    item = queue_walk(ctx, 'h00d0f, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    repeat (20) begin
+      @(negedge clk);
+      if (pool_slice_walk_ready != '0 || item.accepted != 0) $fatal(1, "walk offered with no walker free");
+    end
+    release_read[first] = 1;
+    wait_accepted(item);
+    waited = 0;
+    while (read_waiting(0, second) != first) begin
+      @(negedge clk);
+      if (++waited > 20) $fatal(1, "walk after the drain not on the drained ID");
+    end
+    clear_holds();
+    wait_idle();
+    foreach (others[index]) if (others[index].got.fault != FAULT_NONE) $fatal(1, "walk beside the drains");
+    if (item.got.leaf.ppn != PPN_W'('h7_0d0f)) $fatal(1, "walk after the drain: %s", out_text(item.got));
+    $display("  both IDs of walker 0 draining: no walk taken and no ready offered until one drains");
+
+    // reset with both IDs of walker 0 draining, then a walk presented in the
+    // first cycle after reset
+    flush_caches();
+    hold_walker(0, 1);
+    first = -1;
+    drained_walk(ctx, 'h00d05, 11, first);
+    drained_walk(ctx, 'h00d06, 12, first);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    clear_holds();
+    rst_n = 1;
+    item = queue_walk(ctx, 'h00d07, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    wait_idle();
+    if (!item.done || item.got.leaf.ppn != PPN_W'('h7_0d07)) $fatal(1, "walk after reset: %s", out_text(item.got));
+    $display("  reset with two draining reads, first walk after it translated");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     rst_n = 0;
     cfg   = CFG_RESET;
+    clear_holds();
     repeat (4) @(negedge clk);
     rst_n = 1;
     repeat (2) @(posedge clk);
@@ -2062,6 +2485,7 @@ module tb_walker
       test_warm_walks();
       test_marking();
       test_insert_race();
+      test_drain();
       test_log_disable();
       test_random(8000);
       test_full_rate(16, 2000);
@@ -2078,7 +2502,8 @@ module tb_walker
     $display("fault-log records checked: page %0d, guest-page %0d (implicit %0d), access %0d, retry limit %0d",
              log_count[LOG_PAGE], log_count[LOG_GUEST_PAGE], log_implicit, log_count[LOG_ACCESS],
              log_count[LOG_AD_RETRY]);
-    $display("%0d dropped results checked", drop_count);
+    $display("%0d dropped results checked, %0d done pulses (%0d held by a write), offer unmodelled in %0d cycles",
+             drop_count, done_count, done_late, offer_skipped);
     $display("%0d walk results checked", checked);
     $display("RESULT: PASS walker");
     $finish;
