@@ -4,8 +4,9 @@ Seedsnipe-TLB design review
 
 The architecture plan was reviewed against the requirements before design
 work. Each finding below is a concrete failing case. Rows R1 to R10 come from
-the first review, and rows S1 to S6 from a second review of the plan. Every finding held for the
-plan, and the design was changed as stated. The last column names the make
+the first review, rows S1 to S6 from a second review of the plan, and rows
+starting with C from the review of the later changes to the plan. Every
+finding held for the plan, and the design was changed as stated. The last column names the make
 target or check that covers it (``top-*`` stands for every build the test
 runs on), or says that it is not written yet. Such rows are also in the known
 issues of the README.
@@ -58,4 +59,11 @@ S5   An A/D exclusive that keeps failing ends in an access     wrong fault      
      fault on a valid PTE.                                                            again later; no fault is reported.                         ``top-*-ad_competitor``
 S6   Round-robin slot admission lets an address fence take     missed target          Slots are granted in order of request arrival, round       ``top-default-ring_admission_order``
      about 73 cycles.                                                                 robin within one cycle.
+C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
+     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
+     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,
+     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  drains),
+     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi``,
+     EXOKAY, because nothing stored to the PTE itself.                                walk waiting on a read returns at once, and the read       ``top-*-ring_ad_write_slow_response``,
+                                                                                      drains on the walker's other ID.                           ``top-*-axi_sixteen_outstanding``
 ===  ========================================================  =====================  =========================================================  ==============================

@@ -98,6 +98,11 @@ response, completion or acknowledgment for them appears after reset. The
 block's reset must also reset the AXI interconnect and the memory behind it,
 and the requesters, as with one ARESETn. An AXI response to a read issued
 before reset would otherwise be taken as the answer to a read after it.
+This also covers draining reads and A/D writes that hold a done (see Memory
+port). Reset clears the drain state of every walk context and every queued
+write, and no response to an access issued before reset is expected after
+it. Every context starts on its bank 0 ID, so the first access after reset
+uses ID *w* for walker *w*.
 
 Ports
 =====
@@ -207,11 +212,14 @@ between two units. The walker pool therefore offers its walk ready to one
 slice at a time from a flop and decodes its result valid per slice ahead of
 the flop. The offer moves round robin among the slices that present a walk,
 so a waiting slice is accepted before any other slice is offered twice, and a
-walker freed in one cycle is offered from the second cycle after it. The
-memory port's request ready comes from its buffer counts
-alone, and each AXI channel buffers one request per walker, so the ready is
+walker freed in one cycle is offered from the second cycle after it. A walker
+whose two AXI IDs both wait on draining reads is not free. The memory port's
+request ready comes from its AR buffer count alone. The AR buffer holds two
+reads per walker and the write slots one write per walker, so the ready is
 high whenever a walker presents a request. The memory port registers R and B
-before the walker pool, which adds one cycle to every walk access. Minimum
+before the walker pool, which adds one cycle to every walk access. The
+cancel, held and withdrawn signals between the pool and the port all leave
+flops. Minimum
 delays are 1.5 % on unit inputs (the fastest clock-to-q of the library) and
 0 % on unit outputs, because both ends are flops of the block.
 
@@ -738,28 +746,108 @@ two fills of one superpage from different 4 KiB       both may be installed; the
 misses
 L1 lookup in the cycle a fill is written              the lookup may miss and is sent to the L2 again
 walker accesses on one AXI ID                         never more than one outstanding per ID; each walker owns
-                                                      one ID for reads and one for its exclusive pair, held
-                                                      until the write response
+                                                      two IDs, and every access of one walk, the exclusive
+                                                      pair included, uses one of them
+drained read and an access of the next walk of the    independent. The drained data is discarded whatever
+same walker, in one cycle                             its response, and the next walk sees only its own ID.
 AXI read returns                                      any order across IDs
 ====================================================  ==========================================================
 
 Memory port
 ===========
 
+Accesses and IDs
+----------------
+
 Every access is a single 8-byte beat at an 8-byte aligned address:
 ``AxLEN`` 0, ``AxSIZE`` 3, ``AxBURST`` INCR, ``AxCACHE`` 0011, ``AxPROT``
-001, ``AxQOS`` 0, ``WSTRB`` all ones and ``WLAST`` set. Walker *w* uses ID *w*
-for ordinary reads and ID 8 + *w* for its exclusive read and write. An
-exclusive read has ``ARLOCK`` set and must be answered EXOKAY. An exclusive
-write has ``AWLOCK`` set and succeeds when answered EXOKAY. ``RREADY`` and
-``BREADY`` are high outside reset.
+001, ``AxQOS`` 0, ``WSTRB`` all ones and ``WLAST`` set. An exclusive read has
+``ARLOCK`` set and must be answered EXOKAY. An exclusive write has ``AWLOCK``
+set and succeeds when answered EXOKAY. ``RREADY`` and ``BREADY`` are high
+outside reset.
 
-A walker presents its next access only after the response to its previous
-one. The ID plan gives the default build 16 read IDs, and at most ``N_WALKERS``
-reads (8) are outstanding at once. The AR, AW and W channels each buffer
-``N_WALKERS`` requests, so the port accepts every request in the cycle it is
-presented, and a slave that stalls one channel never holds back the others.
-Write data may be sent ahead of its address.
+Walker *w* owns IDs *w* (bank 0) and 8 + *w* (bank 1). A walk makes every
+access on one of them, its exclusive read and write included, and an ID is
+never used by another walker. A walker keeps its ID from one walk to the next
+and moves to its other ID only when a read on the current one is draining.
+Each ID has at most one access outstanding, so a walker has at most two, of
+which at most one is a write. Reads may return in any order across IDs.
+
+Draining reads
+--------------
+
+When a shootdown marks a walk whose outstanding access is a read (plain or
+exclusive, waiting in the port or on the bus), the walk returns its result as
+dropped at once and its walker is free again. The read drains: its data is
+taken when it returns and discarded, and nothing of it reaches a walk cache,
+the fault log or a slice. The next walk of that walker uses the other ID. A
+walker whose two IDs both wait on draining reads takes no walk until one of
+them returns, and the walk-request ready is not offered for it. The default
+build therefore has up to 16 reads outstanding, and a slow or stalled memory
+never holds a walker past a shootdown.
+
+A draining read that is answered SLVERR or DECERR, or an exclusive one that
+is answered OKAY, is discarded like any other and is not logged. Its walk has
+already been returned as dropped, and the slice walks the page again after
+the retire. That walk reads the PTE again and logs the error if it recurs, so
+the log holds exactly one record per faulting walk that reaches a slice.
+
+A/D writes
+----------
+
+A marked walk issues no A/D write. The port keeps each walker's write in a
+slot until AW and W are both free, and then presents ``AWVALID`` and
+``WVALID`` in the same cycle. A write whose walk is marked before it is
+presented is withdrawn from its slot, and the walk returns dropped. A write
+that is already presented cannot be withdrawn, because AXI does not allow a
+valid to fall before its handshake. In that case the walk waits for the write
+response and then returns dropped, and the walker-pool node holds its done
+for every message that marked the walk until that response has reached the
+pool. This is the one case in which memory traffic delays an acknowledgment.
+Without it the write could land after the acknowledgment through a mapping
+or permission that the fence revoked (a G-stage write protection for dirty
+logging, or a page-table page that software copied and remapped), where no
+store to the PTE itself breaks the reservation.
+
+The walker-pool done follows the message by two cycles when no write holds
+it. A held done follows in the second cycle after the B handshake of the last
+write that holds it. The shootdown bounds therefore hold when every write
+response completes within the latencies below, counted from the first cycle
+in which the write's ``AWVALID`` is high to the cycle of its B handshake. The
+figures are computed from the worst cases of the acknowledgment bound (56
+and 182 cycles, ``unit-ring``), in which the walker-pool node is visited last
+and may take 11 and 247 cycles from its visit to its done.
+
+==================================================  =======================
+Bound                                               Write-response latency
+==================================================  =======================
+64 cycles (types with an address, VM-scoped types)  at most 8 cycles
+300 cycles (ASID type)                              at most 244 cycles
+==================================================  =======================
+
+At most one write per walker can hold a done, so with eight walks in flight
+a message waits for the slowest of at most eight writes. A write presented
+before a message arrives and answered after the latencies above delays that
+message's acknowledgment by the excess.
+
+Reset
+-----
+
+While the block is in reset the port accepts nothing (``RREADY`` and
+``BREADY`` low) and presents nothing. A read draining at reset and a write
+that holds a done are void with the fences they belong to. Because the
+interconnect is reset with the block, neither returns a response after reset,
+and the first access after reset, on bank 0, is accepted in the first cycle
+the port is active.
+
+Buffers
+-------
+
+The AR buffer holds 2 x ``N_WALKERS`` requests and there is one write slot
+per walker, so the port accepts every request in the cycle it is presented,
+and a slave that stalls AR never holds back a write, nor a stalled AW or W a
+read. A stalled AW or W holds back later writes, because the AW and W of one
+write are presented together.
 
 Shootdown fence protocol
 ========================
@@ -772,6 +860,9 @@ response on any port of a core in the issuer's domain reflects a PTE that the
 fence covered, and no covered entry remains in any L1, slice or walk cache.
 A fence is complete only after every overlapping walk has acknowledged it, so
 a walk that may be covered makes no A or D write after the acknowledgment.
+A walk whose A/D write is already on the bus when the fence reaches the
+walker pool delays the acknowledgment until the write response (see Memory
+port).
 
 Design
 ------
@@ -1076,18 +1167,20 @@ Walker pool
 
 When a message reaches the walker-pool node, every walk that it may cover is marked
 before the node reports done. A marked walk starts no further A/D write and returns
-its result as dropped. An exclusive A/D write that was already issued when the walk
-was marked is left to the exclusive monitor, which fails it if the PTE was written
-after the exclusive read. No A/D write is therefore issued after the acknowledgment
-by a walk that a covering invalidation marked, and a freed page-table page is never
-written.
+its result as dropped. A marked walk waiting on a read returns at once and leaves
+the read to drain. A marked walk whose A/D write is still in the memory port has the
+write withdrawn, and one whose write is already on the bus holds the done until the
+write response (see Memory port). No A/D write therefore lands after the
+acknowledgment for a walk that a covering invalidation marked, and a freed
+page-table page is never written.
 
 The marks are set at the end of the cycle in which the message arrives, and a walk
-accepted in that cycle is marked with it. Done for the issuer follows in the next
-cycle. A marked walk presents no further memory request, and its result, dropped, is
-returned at its next step. A result whose step falls in the arrival cycle is already
-dropped. A request that was presented to the memory port before the arrival cycle
-may still be accepted after it.
+accepted in that cycle is marked with it. Done for the issuer follows in the second
+cycle after the arrival, or later as stated for held writes. A marked walk presents
+no further memory request, and its result, dropped, is returned at its next step. A
+result whose step falls in the arrival cycle is already dropped. A request that was
+presented to the memory port before the arrival cycle may still be accepted after
+it, and a write among them is then withdrawn.
 
 A walk whose A/D exclusive fails up to the retry limit returns rewalk and the MSHR
 re-dispatches it. It is not a fault. A marked walk that reaches the limit returns as
