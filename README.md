@@ -72,13 +72,21 @@ is `doc/design_review.rst`, and the register header for software is
   page-table page) with per-cache enables. As a ring node it marks every walk
   a message may cover (a marked walk makes no further memory access and
   returns dropped), clears the walk caches per the node action table and
-  drops a cache insert that a covering invalidation overlapped. Faults and
-  A/D retry-limit events are sent to the fault log. The walk-request ready
+  drops a cache insert that a covering invalidation overlapped. A marked walk
+  waiting on a read returns at once, the read drains, and the walker takes
+  its next walk on its other AXI ID. A marked walk's A/D write still in the
+  memory port is withdrawn, and one already on the bus holds the node's done
+  until its write response. Faults and A/D retry-limit events are sent to
+  the fault log. The walk-request ready
   is offered to one slice at a time from a flop, in round-robin order among
   the slices that wait, and the result valid is decoded per slice.
-- AXI4 port (`rtl/axi`): two IDs per walker, single-beat reads and exclusive
-  writes, out-of-order read returns, SLVERR/DECERR and missing EXOKAY
-  reported as errors. Read data and write responses are registered before
+- AXI4 port (`rtl/axi`): two IDs per walker, every access of one walk on
+  one of them, so a walker can have a draining read and its next walk's
+  access outstanding at once, single-beat reads and exclusive writes,
+  out-of-order read returns, SLVERR/DECERR and missing EXOKAY reported as
+  errors. The AR buffer holds two reads per walker and each walker has one
+  write slot, whose AW and W are presented together, or withdrawn when its
+  walk is marked first. Read data and write responses are registered before
   the walker pool.
 - Shootdown ring (`rtl/ring`): two nodes per register stage, never stalls,
   four slots granted in order of request arrival, per-issuer done collection,
@@ -157,10 +165,10 @@ unless stated. The L2-hit bound of the odd build is 6 + (2 x 10 - 1) + 3 =
 | Same, under full contention, miss holding its credit | at most 41 cycles | D clear: worst 34 (default), 35 (3 slices); G stage: worst 35 (default), 36 (3 slices) | `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow` |
 | Same, general case | at most 40 x (n + 1) + 1 cycles | worst 124 (default), 125 (3 slices); no sample above the bound | `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow` |
 | L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 21 (7,022 samples, 209 fences) | `top-default-ring_l2_hit_during_fences` |
-| Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 54 (10 cores, 2 slices: 25) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
-| By-ASID shootdown, same case | at most 300 cycles from the request | worst 180 (10 cores, 2 slices: 152) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walkers reading | at most 64 cycles from the request | worst 55 (10 cores, 2 slices: 25, not run again since the walker-pool done moved one cycle later) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
+| By-ASID shootdown, same case | at most 300 cycles from the request | worst 180 (10 cores, 2 slices: 152, likewise not run again) | `top-default-ring_bound_all_cores`, `top-odd-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
-| Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 15 | `top-default-ring_axi_stall_fence` |
+| Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 16 | `top-default-ring_axi_stall_fence` |
 | Address shootdown, ring alone with slices and pool done 3 cycles after the visit | at most 64 cycles | worst 56 | `unit-ring` |
 | Memory reads per two-stage miss, 16-VM workload of the specification | under 3 with warm walk caches | 2.03 warm, 17.42 with the walk caches disabled | `top-default-measure_walk_reads` |
 | Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
@@ -184,20 +192,21 @@ period. Slack is in ps and area in um2.
 |------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
 | regs | 7058 | 1098.5 | 0 | 887.3 | 1774.7 | 602.7 | - | -1.3 fast | `synth-regs` |
 | ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
-| axi | 6761 | 1062.0 | 0 | 1040.0 | 1896.0 | 499.6 | - | 9.7 fast | `synth-axi` |
+| axi | 9504 | 1501.4 | 0 | 931.1 | 1894.0 | 531.5 | - | -2.8 fast | `synth-axi` |
 | xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
 | l1 | 70258 | 9641.9 | 0 | 272.4 | 485.3 | 299.8 | 637.0 | 36.8 fast | `synth-l1` |
-| pool | 187049 | 27939.2 | 0 | 659.1 | 682.0 | 607.0 | - | 35.4 fast | `synth-pool` |
+| pool | 187945 | 28048.7 | 0 | 609.4 | 676.6 | 591.6 | - | 24.4 slow | `synth-pool` |
 | slice | 754264 | 109681.0 | 40 | 275.3 | 509.0 | 602.9 | - | 29.4 slow | `synth-slice` |
 | top | 5 | 0.9 | 0 | - | 2370.8 | - | - | 0.9 fast | `synth-top` |
 
 The whole block, all units together, is not synthesized in one run (too
 large for this machine). Setup is met with the margin on every unit and in
-the top. Hold fails on one register-block port (see known issues). The
-regs, ring, xbar, slice and top rows are from one `make synth` run, and
-their RTL has not changed since. The axi, l1 and pool rows were measured
-again by their own targets after the changes to those units (the pool's
-last edit since then aligns three declarations).
+the top. Hold fails on one register-block port and on the AW and W outputs
+of the memory port (see known issues). The regs, ring, xbar, slice and top
+rows are from one `make synth` run, and their RTL has not changed since,
+except that the top now connects the pool's write cancel to the memory port
+and `synth-top` has not been run again. The axi, l1 and pool rows were
+measured again by their own targets after the changes to those units.
 
 ## Known issues
 
@@ -214,10 +223,10 @@ Requirement conflicts and misses:
   specification states a general bound of 40 cycles per earlier waiting
   request of that L1.
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
-  APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and
-  `m_axi_awvalid` meets its margin by 9.7 ps (`synth-axi`). Both leave a
-  flop through one inverter, so the fix is hold buffering in layout, which
-  does not exist yet.
+  APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
+  and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
+  They leave a flop directly or through one inverter, so the fix is hold
+  buffering in layout, which does not exist yet.
 - CI time: `.ci/run` took 892 s on a quiet machine, against the ten-minute
   aim, after three attempts (1,473 s, then 843 to 991 s). The run is now
   bound by CPU: its 7,028 CPU seconds spread over 8 cores take 879 s, so
@@ -268,8 +277,18 @@ Weaknesses found while testing:
 - A slice fill whose walk result is found covered late in the cycle still
   writes its way and leaves it invalid, which costs one entry.
 - Registering R and B in the memory port added one cycle to every walk
-  access. Its AR, AW and W buffers hold one request per walker, so a stalled
-  channel never holds back another, and they make up most of its area.
+  access. Its AR buffer (two reads per walker) and write slots, which keep a
+  stalled channel from holding back another, make up most of its area. A
+  stalled AW or W holds back later writes, because the AW and W of one write
+  are presented together.
+- A walk-request ready lost to a walker whose two IDs both drain is not
+  modelled by the walker unit test's offer model, which follows the design's
+  offer while any walker has accesses on both IDs. The directed drain test
+  checks that no ready is offered in that case.
+- A presented A/D write that a fence finds holds the walker-pool done until
+  its write response, so a memory that answers writes slowly can delay an
+  acknowledgment past the shootdown bounds (the specification states the
+  latencies, 8 and 244 cycles). Draining reads never delay one.
 - The walker unit test runs only the default build's 4 slices and 8
   walkers, so the pool's ready offer with one slice or two walkers is checked
   at the top level alone.
