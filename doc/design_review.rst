@@ -4,11 +4,10 @@ Seedsnipe-TLB design review
 
 The architecture plan was reviewed against the requirements before design
 work. Each finding below is a concrete failing case. Rows R1 to R10 come from
-the first review, rows S1 to S6 from a second review of the plan, and rows C1
-and C2 from a review of the change that sends a G-stage denial or a store
-needing D, found on an L1 hit (a slow miss), on the schedule of a plain miss. Every finding held for the
-plan, and the design was changed as stated. The last column names the make
-target or check that covers it (``top-*`` stands for every build the test
+the first review, rows S1 to S6 from a second review of the plan, and rows
+starting with C from the review of the later changes to the plan. Every
+finding held for the plan, and the design was changed as stated. The last
+column names the make target or check that covers it (``top-*`` stands for every build the test
 runs on), or says that it is not written yet. Such rows are also in the known
 issues of the README.
 
@@ -72,4 +71,11 @@ C2   With hardware A/D updates disabled, a store hits an       hang             
      forever.                                                                         and its GPA. The slow-miss bits use the enable of the      ``top-*-regs_hw_ad_disable``,
                                                                                       lookup cycle, and a drain uses the enable of its own       ``top-*-regs_hw_ad_switch``
                                                                                       cycle.
+C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
+     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
+     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,
+     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  drains),
+     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi``,
+     EXOKAY, because nothing stored to the PTE itself.                                walk waiting on a read returns at once, and the read       ``top-*-ring_ad_write_slow_response``,
+                                                                                      drains on the walker's other ID.                           ``top-*-axi_sixteen_outstanding``
 ===  ========================================================  =====================  =========================================================  ==============================
