@@ -1,3 +1,4 @@
+rtl/common/sst_ram_1r1w_checker.sv
 rtl/l2/sst_l2_slice_checker.sv
 rtl/l2/sst_l2_array_checker.sv
 rtl/xbar/sst_xbar_checker.sv

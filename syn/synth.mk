@@ -165,9 +165,11 @@ synth-top:
 # Macro path of the RAM wrapper
 # -----------------------------------------------------------------------------
 # Simulates the wrapper as synthesis builds it, with the macro models, against
-# the flop model.
+# the flop model, with write masks and same-row reads, and with the wrapper's
+# checker bound.
 RAM_MACRO_SOURCES := rtl/common/sst_ram_1r1w_model.sv \
                      rtl/common/sst_ram_1r1w.sv \
+                     rtl/common/sst_ram_1r1w_checker.sv \
                      $(wildcard rtl/common/sst_ram_macro_*.sv) \
                      syn/tb_ram_macros.sv
 

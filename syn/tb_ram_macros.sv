@@ -8,17 +8,27 @@ module tb_ram_macros;
   // Configurations
   // ---------------------------------------------------------------------------
   // Expected kind: 0 is 128x64, 1 is 64x64, 2 is 32x46, 3 stays in flops.
-  localparam int unsigned CONFIGS = 7;
+  // The last six are the row-wide payload and duplicate-tag arrays of the L2
+  // slice. A field is the unit of the random write masks.
+  localparam int unsigned CONFIGS = 13;
   localparam int unsigned CYCLES  = 20000;
 
-  localparam int unsigned DEPTHS        [CONFIGS] = '{128, 32, 256, 48, 200, 16, 64};
-  localparam int unsigned WIDTHS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57};
-  localparam int unsigned EXPECTED_KINDS[CONFIGS] = '{0, 2, 0, 1, 0, 3, 3};
+  localparam int unsigned DEPTHS        [CONFIGS] = '{128, 32, 256, 48, 200, 16, 64,
+                                                      128, 32, 16, 64, 32, 16};
+  localparam int unsigned WIDTHS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57,
+                                                      1296, 648, 648, 912, 228, 228};
+  localparam int unsigned FIELDS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57,
+                                                      162, 162, 162, 57, 57, 57};
+  localparam int unsigned MIN_BITS      [CONFIGS] = '{4096, 4096, 4096, 4096, 4096, 4096, 4096,
+                                                      4096, 4096, 4096, 0, 0, 0};
+  localparam int unsigned EXPECTED_KINDS[CONFIGS] = '{0, 2, 0, 1, 0, 3, 3,
+                                                      0, 2, 2, 2, 2, 2};
 
   logic clk;
-  int   errors   [CONFIGS];
-  int   compares [CONFIGS];
-  bit   done     [CONFIGS];
+  int   errors     [CONFIGS];
+  int   compares   [CONFIGS];
+  int   collisions [CONFIGS];
+  bit   done       [CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -28,6 +38,7 @@ module tb_ram_macros;
   for (genvar config_index = 0; config_index < CONFIGS; config_index++) begin : g_config
     localparam int unsigned DEPTH  = DEPTHS[config_index];
     localparam int unsigned WIDTH  = WIDTHS[config_index];
+    localparam int unsigned FIELD  = FIELDS[config_index];
     localparam int unsigned ADDR_W = $clog2(DEPTH);
 
     logic              read_enable;
@@ -35,12 +46,14 @@ module tb_ram_macros;
     logic              write_enable;
     logic [ADDR_W-1:0] write_addr;
     logic [WIDTH-1:0]  write_data;
+    logic [WIDTH-1:0]  write_mask;
     logic [WIDTH-1:0]  dut_read_data;
     logic [WIDTH-1:0]  reference_read_data;
 
     sst_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+      .DEPTH          (DEPTH),
+      .WIDTH          (WIDTH),
+      .MACRO_MIN_BITS (MIN_BITS[config_index])
     ) u_dut (
       .clk          (clk),
       .read_enable  (read_enable),
@@ -48,7 +61,8 @@ module tb_ram_macros;
       .read_data    (dut_read_data),
       .write_enable (write_enable),
       .write_addr   (write_addr),
-      .write_data   (write_data)
+      .write_data   (write_data),
+      .write_mask   (write_mask)
     );
 
     sst_ram_1r1w_model #(
@@ -61,13 +75,14 @@ module tb_ram_macros;
       .read_data    (reference_read_data),
       .write_enable (write_enable),
       .write_addr   (write_addr),
-      .write_data   (write_data)
+      .write_data   (write_data),
+      .write_mask   (write_mask)
     );
 
     // -------------------------------------------------------------------------
     // Mapping
     // -------------------------------------------------------------------------
-    if (DEPTH * WIDTH > 4096) begin : g_kind
+    if (DEPTH * WIDTH > MIN_BITS[config_index]) begin : g_kind
       initial begin
         if (u_dut.g_macro.KIND != EXPECTED_KINDS[config_index]) begin
           $display("ERROR %0dx%0d: macro kind %0d, expected %0d", DEPTH, WIDTH,
@@ -98,6 +113,20 @@ module tb_ram_macros;
       return word;
     endfunction
 
+    // All ones, none, one field, or random bits, each a quarter of the time.
+    function automatic logic [WIDTH-1:0] random_mask();
+      int unsigned field_index;
+      case ($urandom_range(3))
+        0: return '1;
+        1: return '0;
+        2: begin
+          field_index = $urandom_range((WIDTH + FIELD - 1) / FIELD - 1);
+          return WIDTH'({FIELD{1'b1}}) << (field_index * FIELD);
+        end
+        default: return random_word();
+      endcase
+    endfunction
+
     function automatic logic [ADDR_W-1:0] random_addr();
       return ADDR_W'($urandom_range(DEPTH - 1));
     endfunction
@@ -108,6 +137,7 @@ module tb_ram_macros;
       read_addr    = '0;
       write_addr   = '0;
       write_data   = '0;
+      write_mask   = '1;
 
       // Every word is written first, because the two arrays start with
       // different random contents.
@@ -134,7 +164,12 @@ module tb_ram_macros;
         read_addr    = random_addr();
         write_addr   = ($urandom_range(3) == 0) ? read_addr : random_addr();
         write_data   = random_word();
+        write_mask   = random_mask();
         if (cycle == 0) read_enable = 1'b1;
+        if (read_enable && write_enable && read_addr == write_addr && write_mask != '0
+            && write_mask != '1) begin
+          collisions[config_index]++;
+        end
       end
 
       done[config_index] = 1'b1;
@@ -147,17 +182,28 @@ module tb_ram_macros;
   initial begin
     int total_errors;
     int total_compares;
+    int fewest_collisions;
     for (int config_index = 0; config_index < CONFIGS; config_index++) begin
       wait (done[config_index]);
     end
-    total_errors   = 0;
-    total_compares = 0;
+    total_errors      = 0;
+    total_compares    = 0;
+    fewest_collisions = CYCLES;
     for (int config_index = 0; config_index < CONFIGS; config_index++) begin
       total_errors   += errors[config_index];
       total_compares += compares[config_index];
+      if (collisions[config_index] < fewest_collisions) fewest_collisions = collisions[config_index];
+    end
+    // A same-row read with a partial mask must have been compared in every
+    // configuration, or the old-row contract went untested there.
+    if (fewest_collisions < 100) begin
+      $display("ERROR: only %0d same-row reads with a partial mask in one configuration",
+               fewest_collisions);
+      total_errors++;
     end
     if (total_errors == 0 && total_compares == CONFIGS * CYCLES) begin
-      $display("RESULT: PASS ram_macros (%0d compares)", total_compares);
+      $display("RESULT: PASS ram_macros (%0d compares, at least %0d same-row partial writes each)",
+               total_compares, fewest_collisions);
       $finish;
     end else begin
       $display("RESULT: FAIL ram_macros (%0d errors)", total_errors);

@@ -2,17 +2,23 @@
 // sst_ram_1r1w.sv : one-read one-write register-file wrapper
 // =============================================================================
 
-// Read data appears the cycle after the read address. A read of the address
-// written in the same cycle returns the old contents, as the register-file
-// macros do, so callers must forward a same-cycle fill themselves.
+// Read data appears the cycle after the read address and is held until the
+// next read. A set write_mask bit writes its data bit. A read of the row
+// written in the same cycle returns the old contents of the whole row, masked
+// bits and unmasked bits alike, so callers must forward a same-cycle fill
+// themselves. sst_ram_1r1w_checker asserts this.
 //
 // Under SYNTHESIS an array of more than MACRO_MIN_BITS bits is built from
 // fakeregfile macros, tiled in width and depth, and smaller arrays stay in
 // flops. Simulation uses the flop model unless SYNTHESIS is defined.
 module sst_ram_1r1w #(
-  parameter int unsigned DEPTH  = 128,
-  parameter int unsigned WIDTH  = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+  parameter int unsigned  DEPTH          = 128,
+  parameter int unsigned  WIDTH          = 64,
+  /* verilator lint_off UNUSEDPARAM */
+  // read only when SYNTHESIS is defined
+  parameter int unsigned  MACRO_MIN_BITS = 4096,
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned ADDR_W         = $clog2(DEPTH)
 ) (
   input  logic              clk,
   input  logic              read_enable,
@@ -20,12 +26,11 @@ module sst_ram_1r1w #(
   output logic [WIDTH-1:0]  read_data,
   input  logic              write_enable,
   input  logic [ADDR_W-1:0] write_addr,
-  input  logic [WIDTH-1:0]  write_data
+  input  logic [WIDTH-1:0]  write_data,
+  input  logic [WIDTH-1:0]  write_mask
 );
 
 `ifdef SYNTHESIS
-
-  localparam int unsigned MACRO_MIN_BITS = 4096;
 
   // ---------------------------------------------------------------------------
   // Macro choice
@@ -90,6 +95,7 @@ module sst_ram_1r1w #(
     logic [       ROW_W-1:0] write_row;
     logic [       ROW_W-1:0] read_row_q;
     logic [    PADDED_W-1:0] padded_write_data;
+    logic [    PADDED_W-1:0] padded_write_mask;
 
     always_comb begin
       logic [31:0] read_addr_wide;
@@ -101,6 +107,7 @@ module sst_ram_1r1w #(
       read_row          = ROW_W'(read_addr_wide >> MACRO_ADDR_W);
       write_row         = ROW_W'(write_addr_wide >> MACRO_ADDR_W);
       padded_write_data = PADDED_W'(write_data);
+      padded_write_mask = PADDED_W'(write_mask);
     end
 
     // The row of the last read selects the output, as the macros hold their
@@ -123,9 +130,11 @@ module sst_ram_1r1w #(
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] tile_write_data;
+        logic [MACRO_WIDTH-1:0] tile_write_mask;
         logic [MACRO_WIDTH-1:0] tile_read_data;
 
         assign tile_write_data = padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign tile_write_mask = padded_write_mask[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_read_data;
 
         if (KIND == 0) begin : g_128x64
@@ -137,7 +146,7 @@ module sst_ram_1r1w #(
             .raddr_in  (macro_read_addr),
             .waddr_in  (macro_write_addr),
             .wdata_in  (tile_write_data),
-            .wmask_in  ({MACRO_WIDTH{1'b1}}),
+            .wmask_in  (tile_write_mask),
             .rdata_out (tile_read_data)
           );
         end else if (KIND == 1) begin : g_64x64
@@ -149,7 +158,7 @@ module sst_ram_1r1w #(
             .raddr_in  (macro_read_addr),
             .waddr_in  (macro_write_addr),
             .wdata_in  (tile_write_data),
-            .wmask_in  ({MACRO_WIDTH{1'b1}}),
+            .wmask_in  (tile_write_mask),
             .rdata_out (tile_read_data)
           );
         end else begin : g_32x46
@@ -161,7 +170,7 @@ module sst_ram_1r1w #(
             .raddr_in  (macro_read_addr),
             .waddr_in  (macro_write_addr),
             .wdata_in  (tile_write_data),
-            .wmask_in  ({MACRO_WIDTH{1'b1}}),
+            .wmask_in  (tile_write_mask),
             .rdata_out (tile_read_data)
           );
         end
@@ -180,7 +189,8 @@ module sst_ram_1r1w #(
       .read_data    (read_data),
       .write_enable (write_enable),
       .write_addr   (write_addr),
-      .write_data   (write_data)
+      .write_data   (write_data),
+      .write_mask   (write_mask)
     );
   end
 
@@ -196,7 +206,8 @@ module sst_ram_1r1w #(
     .read_data    (read_data),
     .write_enable (write_enable),
     .write_addr   (write_addr),
-    .write_data   (write_data)
+    .write_data   (write_data),
+    .write_mask   (write_mask)
   );
 
 `endif

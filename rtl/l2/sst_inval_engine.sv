@@ -131,8 +131,11 @@ module sst_inval_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Duplicate tag RAMs, one per way and set of a row
+  // Duplicate tag RAMs, one row-wide RAM per bank
   // ---------------------------------------------------------------------------
+  // A fill writes its own entry of the row through the write mask. A read of
+  // that row in the same cycle returns the old row, so the compare sees the
+  // tags that match the valid bits sampled with it.
   sst_l2_dup_tag_t                                fill_dup_tag;
   sst_l2_dup_tag_t [N_BANKS-1:0][ROW_ENTRIES-1:0] dup_tag;
 
@@ -149,36 +152,41 @@ module sst_inval_engine
     localparam int unsigned WAYS = BANK_WAYS[bank];
     localparam int unsigned ENTRIES = BANK_ROW_SETS[bank] * WAYS;
 
-    logic [ SET_W-1:0] fill_set;
-    logic [ADDR_W-1:0] fill_row;
+    logic [        SET_W-1:0] fill_set;
+    logic [       ADDR_W-1:0] fill_row;
+    logic [ENTRIES*DUP_W-1:0] write_mask;
+    logic [ENTRIES*DUP_W-1:0] read_row;
 
     assign fill_set = fill_entry.vpn[BANK_LSB[bank]+:SET_W];
     assign fill_row = fill_set[SET_W-1:ROW_SHIFT];
 
+    always_comb begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        write_mask[entry*DUP_W+:DUP_W] = {DUP_W{(fill_way[bank] == WAY_ID_W'(entry % WAYS))
+            && ((32'(fill_set) & ((32'd1 << ROW_SHIFT) - 1)) == entry / WAYS)}};
+      end
+    end
+
+    // The 1 GiB and 512 GiB rows hold 3,648 bits, under the wrapper's default
+    // limit, and go to macros all the same because five 32x46 macros take far
+    // less area than that many flops.
+    sst_ram_1r1w #(
+        .DEPTH         (DEPTH),
+        .WIDTH         (ENTRIES * DUP_W),
+        .MACRO_MIN_BITS(0)
+    ) u_ram (
+        .clk         (clk),
+        .read_enable (sweep_read || va_read),
+        .read_addr   (scan_row[bank][ADDR_W-1:0]),
+        .read_data   (read_row),
+        .write_enable(fill_bank[bank]),
+        .write_addr  (fill_row),
+        .write_data  ({ENTRIES{fill_dup_tag}}),
+        .write_mask  (write_mask)
+    );
+
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-      localparam int unsigned ROW_SET = entry / WAYS;
-      localparam int unsigned WAY = entry % WAYS;
-
-      logic             write_enable;
-      logic [DUP_W-1:0] read_data;
-
-      assign write_enable = fill_bank[bank] && (fill_way[bank] == WAY_ID_W'(WAY))
-          && ((32'(fill_set) & ((32'd1 << ROW_SHIFT) - 1)) == ROW_SET);
-
-      sst_ram_1r1w #(
-          .DEPTH(DEPTH),
-          .WIDTH(DUP_W)
-      ) u_ram (
-          .clk         (clk),
-          .read_enable (sweep_read || va_read),
-          .read_addr   (scan_row[bank][ADDR_W-1:0]),
-          .read_data   (read_data),
-          .write_enable(write_enable),
-          .write_addr  (fill_row),
-          .write_data  (fill_dup_tag)
-      );
-
-      assign dup_tag[bank][entry] = sst_l2_dup_tag_t'(read_data);
+      assign dup_tag[bank][entry] = sst_l2_dup_tag_t'(read_row[entry*DUP_W+:DUP_W]);
     end
 
     for (genvar entry = ENTRIES; entry < ROW_ENTRIES; entry++) begin : g_unused

@@ -106,24 +106,34 @@ module sst_l2_array
   end
 
   // ---------------------------------------------------------------------------
-  // Payload RAMs, one per way
+  // Payload RAM, one row per set
   // ---------------------------------------------------------------------------
-  logic [ENTRY_W-1:0] ram_read_data[WAYS];
+  // Every way of a set shares one row-wide RAM, and the write mask selects
+  // the victim way.
+  logic [WAYS*ENTRY_W-1:0] ram_write_mask;
+  logic [WAYS*ENTRY_W-1:0] ram_read_row;
+  logic [     ENTRY_W-1:0] ram_read_data [WAYS];
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    sst_ram_1r1w #(
-        .DEPTH(SETS),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
-        .clk         (clk),
-        .read_enable (read_valid),
-        .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
-        .read_data   (ram_read_data[way]),
-        .write_enable(fill_valid && (fill_victim == WAY_W'(unsigned'(way)))),
-        .write_addr  (fill_set),
-        .write_data  (fill_entry)
-    );
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      ram_write_mask[way*ENTRY_W+:ENTRY_W] = {ENTRY_W{fill_victim == WAY_W'(way)}};
+      ram_read_data[way]                   = ram_read_row[way*ENTRY_W+:ENTRY_W];
+    end
   end
+
+  sst_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS * ENTRY_W)
+  ) u_ram (
+      .clk         (clk),
+      .read_enable (read_valid),
+      .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
+      .read_data   (ram_read_row),
+      .write_enable(fill_valid),
+      .write_addr  (fill_set),
+      .write_data  ({WAYS{fill_entry}}),
+      .write_mask  (ram_write_mask)
+  );
 
   // ---------------------------------------------------------------------------
   // Row scan for the invalidation engine

@@ -11,4 +11,5 @@ rtl/l2/sst_inval_engine.sv
 rtl/l2/sst_l2_slice.sv
 rtl/l2/sst_l2_slice_checker.sv
 rtl/l2/sst_l2_array_checker.sv
+rtl/common/sst_ram_1r1w_checker.sv
 dv/unit/l2/tb_l2.sv
