@@ -1775,6 +1775,219 @@ module tb_l2;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Same-row reads and fills in the row-wide RAMs
+  // ---------------------------------------------------------------------------
+  // Cycles in which a read and a fill meet on one row, so that each test below
+  // can show it reached the case it is written for.
+  int sweep_collisions [sst_l2_pkg::N_BANKS];
+  int va_collisions    [sst_l2_pkg::N_BANKS];
+  int lookup_collisions[sst_l2_pkg::N_BANKS];
+
+  for (genvar bank = 0; bank < sst_l2_pkg::N_BANKS; bank++) begin : g_collision
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.read_enable
+          && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_enable
+          && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.read_addr
+          == u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_addr) begin
+        if (u_dut.u_inval_engine.sweep_read) sweep_collisions[bank]++;
+        else va_collisions[bank]++;
+      end
+      if (rst_n && u_dut.g_bank[bank].u_array.u_ram.read_enable
+          && u_dut.g_bank[bank].u_array.u_ram.write_enable
+          && u_dut.g_bank[bank].u_array.u_ram.read_addr
+          == u_dut.g_bank[bank].u_array.u_ram.write_addr) begin
+        lookup_collisions[bank]++;
+      end
+    end
+  end
+
+  // A page of the bank of the given first-stage size whose set lies in the
+  // given row of that bank's RAMs. Page bits sit above the set index, or
+  // below it for 512 GiB pages, whose index reaches the top of an Sv48 VPN.
+  function automatic logic [VPN_W-1:0] page_in_row(int level, int row, int row_set, int page);
+    int set;
+    int page_lsb;
+    set      = row * sst_l2_pkg::BANK_ROW_SETS[level] + row_set;
+    page_lsb = (level == 3) ? 3 * LEVEL_BITS
+        : sst_l2_pkg::BANK_LSB[level] + $clog2(sst_l2_pkg::BANK_SETS[level]);
+    return (VPN_W'(page) << page_lsb) | (VPN_W'(set) << sst_l2_pkg::BANK_LSB[level]);
+  endfunction
+
+  function automatic int dup_rows(int level);
+    return sst_l2_pkg::BANK_SETS[level] / sst_l2_pkg::BANK_ROW_SETS[level];
+  endfunction
+
+  // sweep_fill_same_row: an ASID sweep reads a duplicate-tag row in the cycle
+  // a fill of another ASID writes one entry of that row. Every covered entry
+  // of the row must still be cleared and the new entry must stay. Only the
+  // 4 KiB bank is read once per sweep, so only there is a lost row a stale
+  // entry; the superpage rows are read again later in the sweep.
+  task automatic test_sweep_fill_same_row();
+    sst_ctx_t             fenced;
+    sst_ctx_t             other;
+    logic     [VPN_W-1:0] fill_vpn;
+    longint               arrival;
+    int                   row;
+    int                   seen_before;
+    for (int level = 0; level < 4; level++) begin
+      seen_before = sweep_collisions[level];
+      for (int offset = -2; offset <= 2; offset++) begin
+        do_reset();
+        applied_fences.delete();
+        fenced         = make_ctx(0, MODE_SV48, MODE_BARE, 80 + level, 0, 12000 + level, 0);
+        other          = make_ctx(0, MODE_SV48, MODE_BARE, 90 + level, 0, 12000 + level, 0);
+        force_s1_level = level;
+        force_g_level  = 0;
+        force_global   = 0;
+
+        // the sweep reads row pointer p + 10 twenty cycles after the arrival
+        row = (int'(u_dut.u_inval_engine.sweep_row_q) + 10) % dup_rows(level);
+        for (int row_set = 0; row_set < sst_l2_pkg::BANK_ROW_SETS[level]; row_set++) begin
+          for (int page = 0; page < 3; page++) begin
+            send(row_set * 3 + page, page_in_row(level, row, row_set, page), fenced, ACCESS_LOAD);
+          end
+        end
+        wait_quiet();
+
+        fill_vpn   = page_in_row(level, row, 0, 3);
+        hold_walks = 1;
+        send(8, fill_vpn, other, ACCESS_LOAD);
+        repeat (8) @(posedge clk);
+        if (walks.size() != 1) fail("sweep and fill: walk missing");
+
+        // the MSHR fills in the cycle after the walk result is due
+        arrival      = cycle + 6;
+        walks[0].due = arrival + 19 + offset;
+        hold_walks   = 0;
+        send_fence(6, FENCE_VS_ASID, fenced, '0, arrival);
+        wait_quiet();
+        expect_outcome(8, OUT_DONE, "sweep and fill: fill of the other ASID");
+
+        if (level == 0) begin
+          for (int row_set = 0; row_set < 2; row_set++) begin
+            for (int page = 0; page < 3; page++) begin
+              expect_survivor(10 + row_set * 3 + page, fenced, page_in_row(level, row, row_set, page),
+                              0, level, $sformatf("sweep and fill offset %0d: fenced entry", offset));
+            end
+          end
+        end
+        expect_survivor(20, other, fill_vpn, 0, level,
+                        $sformatf("sweep and fill level %0d offset %0d: new entry", level, offset));
+      end
+      if (sweep_collisions[level] == seen_before)
+        fail($sformatf("sweep and fill: no same-row collision in bank %0d", level));
+    end
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // va_fence_fill_same_row: an address fence reads a duplicate-tag row in the
+  // cycle a fill of another page writes one entry of that row. The fenced
+  // page must go, and the new entry and the rest of the row must stay.
+  task automatic test_va_fence_fill_same_row();
+    sst_ctx_t             ctx;
+    logic     [VPN_W-1:0] fenced_vpn;
+    logic     [VPN_W-1:0] kept_vpn;
+    logic     [VPN_W-1:0] fill_vpn;
+    longint               arrival;
+    int                   row;
+    int                   seen_before;
+    for (int level = 0; level < 4; level++) begin
+      seen_before = va_collisions[level];
+      for (int offset = -1; offset <= 1; offset++) begin
+        do_reset();
+        applied_fences.delete();
+        ctx            = make_ctx(0, MODE_SV48, MODE_BARE, 100 + level, 0, 12100 + level, 0);
+        force_s1_level = level;
+        force_g_level  = 0;
+        force_global   = 0;
+
+        row        = 5 % dup_rows(level);
+        fenced_vpn = page_in_row(level, row, 0, 0);
+        kept_vpn   = page_in_row(level, row, 0, 1);
+        fill_vpn   = page_in_row(level, row, 0, 2);
+        send(0, fenced_vpn, ctx, ACCESS_LOAD);
+        send(1, kept_vpn, ctx, ACCESS_LOAD);
+        wait_quiet();
+
+        hold_walks = 1;
+        send(2, fill_vpn, ctx, ACCESS_LOAD);
+        repeat (8) @(posedge clk);
+        if (walks.size() != 1) fail("address fence and fill: walk missing");
+
+        // an address fence reads the duplicate tags in its arrival cycle
+        arrival      = cycle + 6;
+        walks[0].due = arrival - 1 + offset;
+        hold_walks   = 0;
+        send_fence(7, FENCE_VS_VA_ASID, ctx, fenced_vpn, arrival);
+        wait_quiet();
+        expect_outcome(2, OUT_DONE, "address fence and fill: fill");
+
+        expect_survivor(10, ctx, fenced_vpn, 0, level,
+                        $sformatf("address fence and fill level %0d offset %0d: fenced page", level,
+                                  offset));
+        expect_survivor(11, ctx, kept_vpn, 0, level,
+                        $sformatf("address fence and fill level %0d offset %0d: rest of the row",
+                                  level, offset));
+        expect_survivor(12, ctx, fill_vpn, 0, level,
+                        $sformatf("address fence and fill level %0d offset %0d: new entry", level,
+                                  offset));
+      end
+      if (va_collisions[level] == seen_before)
+        fail($sformatf("address fence and fill: no same-row collision in bank %0d", level));
+    end
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // lookup_fill_same_row: lookups read a set in the cycles around a fill of
+  // another way of that set. Entries of the other ways must hit from the old
+  // row, and the filled page from the forwarding register.
+  task automatic test_lookup_fill_same_row();
+    sst_ctx_t             ctx;
+    logic     [VPN_W-1:0] fill_vpn;
+    longint               due;
+    int                   seen_before;
+    for (int level = 0; level < 4; level++) begin
+      seen_before = lookup_collisions[level];
+      do_reset();
+      ctx            = make_ctx(0, MODE_SV48, MODE_BARE, 110 + level, 0, 12200 + level, 0);
+      force_s1_level = level;
+      force_g_level  = 0;
+      force_global   = 0;
+      for (int page = 0; page < 3; page++) send(page, page_in_row(level, 3, 0, page), ctx, ACCESS_LOAD);
+      wait_quiet();
+
+      fill_vpn   = page_in_row(level, 3, 0, 3);
+      hold_walks = 1;
+      send(3, fill_vpn, ctx, ACCESS_LOAD);
+      repeat (8) @(posedge clk);
+      if (walks.size() != 1) fail("lookup and fill: walk missing");
+
+      // a request presented in the cycle the result is due reads in the fill cycle
+      due          = cycle + 6;
+      walks[0].due = due;
+      hold_walks   = 0;
+      for (int offset = -2; offset <= 2; offset++) begin
+        send(10 + offset + 2, page_in_row(level, 3, 0, (offset + 2) % 3), ctx, ACCESS_LOAD,
+             due + offset);
+      end
+      send(20, fill_vpn, ctx, ACCESS_FETCH, due + 3);
+      wait_quiet();
+      for (int offset = -2; offset <= 2; offset++) begin
+        expect_outcome(10 + offset + 2, OUT_HIT,
+                       $sformatf("lookup and fill level %0d offset %0d: other way", level, offset));
+      end
+      expect_outcome(20, OUT_HIT, $sformatf("lookup and fill level %0d: filled way", level));
+      if (walks_for(ctx, fill_vpn) != 1) fail("lookup and fill: filled page walked again");
+      if (lookup_collisions[level] == seen_before)
+        fail($sformatf("lookup and fill: no same-row collision in bank %0d", level));
+    end
+    force_global = -1;
+    set_quiet_walker();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic with resets
   // ---------------------------------------------------------------------------
   task automatic test_random(int length, int reset_every, bit thrash_contexts);
@@ -1840,7 +2053,13 @@ module tb_l2;
     test_two_sweeps();
     test_vm_scopes();
     test_marked_result();
+    test_sweep_fill_same_row();
+    test_va_fence_fill_same_row();
+    test_lookup_fill_same_row();
+    do_reset();
     $display("directed tests done at cycle %0d, %0d errors", cycle, errors);
+    $display("same-row reads and fills per bank: sweep %p, address lookup %p, lookup %p",
+             sweep_collisions, va_collisions, lookup_collisions);
 
     test_random(100000, 12000, 0);
 
