@@ -19,6 +19,51 @@ proc liberty_args {libs} {
   return $arguments
 }
 
+# Cells, flops and macros of each module kept apart, from the stat report
+# taken before flattening. A kept module carries its instance path in its name,
+# so each row is one instance. The top's row holds everything flattened into it.
+proc module_breakdown {stat_file table_file} {
+  set rows {}
+  set module ""
+  set in_stat [open $stat_file r]
+  while {[gets $in_stat line] >= 0} {
+    if {[regexp {^=== (.*) ===$} $line -> name]} {
+      set module [expr {$name eq "design hierarchy" ? "" : [regsub {^\\} $name ""]}]
+      if {$module ne ""} {
+        dict set rows $module cells 0
+        dict set rows $module flops 0
+        dict set rows $module macros 0
+      }
+    } elseif {$module ne "" && [regexp {^\s+(\d+)\s+\S+\s+cells$} $line -> count]} {
+      dict set rows $module cells $count
+    } elseif {$module ne "" && [regexp {^\s+(\d+)\s+\S+\s+(\S+)$} $line -> count cell]} {
+      if {[regexp {^(ASYNC_)?DFF|^DHL|^DLL} $cell]} {
+        dict set rows $module flops [expr {[dict get $rows $module flops] + $count}]
+      } elseif {[regexp {^fakeregfile_} $cell]} {
+        dict set rows $module macros [expr {[dict get $rows $module macros] + $count}]
+      }
+    }
+  }
+  close $in_stat
+  if {[dict size $rows] == 0} {
+    error "no module found in $stat_file"
+  }
+
+  set out_table [open $table_file w]
+  puts $out_table [format "%-58s %9s %9s %7s" module cells flops macros]
+  set totals {0 0 0}
+  foreach module [lsort [dict keys $rows]] {
+    set cells [dict get $rows $module cells]
+    set flops [dict get $rows $module flops]
+    set macros [dict get $rows $module macros]
+    puts $out_table [format "%-58s %9d %9d %7d" $module $cells $flops $macros]
+    set totals [list [expr {[lindex $totals 0] + $cells}] [expr {[lindex $totals 1] + $flops}] \
+                     [expr {[lindex $totals 2] + $macros}]]
+  }
+  puts $out_table [format "%-58s %9d %9d %7d" total {*}$totals]
+  close $out_table
+}
+
 # Maps the elaborated design under top to standard cells. The modules named in
 # keep_modules (name prefixes) are mapped one at a time and flattened
 # afterwards, so OpenSTA still times the design whole. ABC did not finish
@@ -54,6 +99,8 @@ proc map_cells {top out libs seq_lib delay {keep_modules {}}} {
   abc {*}[liberty_args $libs] {*}[dont_use_args] -constr $out/abc.constr -D $delay
 
   if {[llength $keep_modules] > 0} {
+    tee -q -o $out/module_stat.txt stat {*}[liberty_args [concat $libs [list $seq_lib]]]
+    module_breakdown $out/module_stat.txt $out/module_cells.txt
     setattr -mod -unset keep_hierarchy
     flatten
     opt_clean -purge

@@ -49,7 +49,8 @@ SYN_PARAMS_l1    := -G N_SLICES=4
 SYN_PARAMS_pool  := -G N_SLICES=4 -G N_WALKERS=8
 SYN_PARAMS_slice :=
 
-# Submodules mapped one at a time (name prefixes), by default none
+# Submodules mapped one at a time (name prefixes), by default none. A unit
+# that keeps some also prints their cells, flops and macros.
 SYN_KEEP_slice := sst_l2_array sst_inval_engine sst_l2_mshr sst_l2_ctx_table
 
 # ABC delay target in ps, the period unless a unit sets its own
@@ -127,6 +128,7 @@ $(SYN_CHECKS): synth-%:
 	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
 	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
+	$(if $(SYN_KEEP_$*),@cat $(SYN_OUT)/module_cells.txt)
 	@tail -1 $(SYN_OUT)/sta.log
 	@$(PASS)
 
