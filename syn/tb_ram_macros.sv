@@ -9,7 +9,7 @@ module tb_ram_macros;
   // ---------------------------------------------------------------------------
   // Expected kind: 0 is 128x64, 1 is 64x64, 2 is 32x46, 3 stays in flops.
   // The last six are the row-wide payload and duplicate-tag arrays of the L2
-  // slice. A field is the unit of the random write masks.
+  // slice. A mask bit writes MASK_WS bits.
   localparam int unsigned CONFIGS = 13;
   localparam int unsigned CYCLES  = 20000;
 
@@ -17,17 +17,18 @@ module tb_ram_macros;
                                                       128, 32, 16, 64, 32, 16};
   localparam int unsigned WIDTHS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57,
                                                       1296, 648, 648, 912, 228, 228};
-  localparam int unsigned FIELDS        [CONFIGS] = '{162, 162, 70, 100, 30, 57, 57,
+  localparam int unsigned MASK_WS       [CONFIGS] = '{162, 162, 35, 100, 10, 57, 19,
                                                       162, 162, 162, 57, 57, 57};
   localparam int unsigned MIN_BITS      [CONFIGS] = '{4096, 4096, 4096, 4096, 4096, 4096, 4096,
                                                       4096, 4096, 4096, 0, 0, 0};
   localparam int unsigned EXPECTED_KINDS[CONFIGS] = '{0, 2, 0, 1, 0, 3, 3,
-                                                      0, 2, 2, 2, 2, 2};
+                                                      0, 2, 2, 1, 2, 2};
 
   logic clk;
   int   errors     [CONFIGS];
   int   compares   [CONFIGS];
   int   collisions [CONFIGS];
+  int   partials   [CONFIGS];
   bit   done       [CONFIGS];
 
   initial begin
@@ -38,7 +39,8 @@ module tb_ram_macros;
   for (genvar config_index = 0; config_index < CONFIGS; config_index++) begin : g_config
     localparam int unsigned DEPTH  = DEPTHS[config_index];
     localparam int unsigned WIDTH  = WIDTHS[config_index];
-    localparam int unsigned FIELD  = FIELDS[config_index];
+    localparam int unsigned MASK_W = MASK_WS[config_index];
+    localparam int unsigned UNITS  = WIDTH / MASK_W;
     localparam int unsigned ADDR_W = $clog2(DEPTH);
 
     logic              read_enable;
@@ -46,13 +48,15 @@ module tb_ram_macros;
     logic              write_enable;
     logic [ADDR_W-1:0] write_addr;
     logic [WIDTH-1:0]  write_data;
-    logic [WIDTH-1:0]  write_mask;
+    logic [UNITS-1:0]  write_mask;
+    logic [WIDTH-1:0]  bit_mask;
     logic [WIDTH-1:0]  dut_read_data;
     logic [WIDTH-1:0]  reference_read_data;
 
     sst_ram_1r1w #(
       .DEPTH          (DEPTH),
       .WIDTH          (WIDTH),
+      .MASK_W         (MASK_W),
       .MACRO_MIN_BITS (MIN_BITS[config_index])
     ) u_dut (
       .clk          (clk),
@@ -76,7 +80,7 @@ module tb_ram_macros;
       .write_enable (write_enable),
       .write_addr   (write_addr),
       .write_data   (write_data),
-      .write_mask   (write_mask)
+      .write_mask   (bit_mask)
     );
 
     // -------------------------------------------------------------------------
@@ -113,19 +117,22 @@ module tb_ram_macros;
       return word;
     endfunction
 
-    // All ones, none, one field, or random bits, each a quarter of the time.
-    function automatic logic [WIDTH-1:0] random_mask();
-      int unsigned field_index;
+    // All units, none, one unit, or random units, each a quarter of the time.
+    function automatic logic [UNITS-1:0] random_mask();
       case ($urandom_range(3))
-        0: return '1;
-        1: return '0;
-        2: begin
-          field_index = $urandom_range((WIDTH + FIELD - 1) / FIELD - 1);
-          return WIDTH'({FIELD{1'b1}}) << (field_index * FIELD);
-        end
-        default: return random_word();
+        0:       return '1;
+        1:       return '0;
+        2:       return UNITS'(1) << $urandom_range(UNITS - 1);
+        default: return UNITS'($urandom());
       endcase
     endfunction
+
+    // the reference model takes one mask bit per data bit
+    always_comb begin
+      for (int unsigned unit = 0; unit < UNITS; unit++) begin
+        bit_mask[unit*MASK_W+:MASK_W] = {MASK_W{write_mask[unit]}};
+      end
+    end
 
     function automatic logic [ADDR_W-1:0] random_addr();
       return ADDR_W'($urandom_range(DEPTH - 1));
@@ -166,9 +173,9 @@ module tb_ram_macros;
         write_data   = random_word();
         write_mask   = random_mask();
         if (cycle == 0) read_enable = 1'b1;
-        if (read_enable && write_enable && read_addr == write_addr && write_mask != '0
-            && write_mask != '1) begin
+        if (read_enable && write_enable && read_addr == write_addr && write_mask != '0) begin
           collisions[config_index]++;
+          if (write_mask != '1) partials[config_index]++;
         end
       end
 
@@ -194,15 +201,22 @@ module tb_ram_macros;
       total_compares += compares[config_index];
       if (collisions[config_index] < fewest_collisions) fewest_collisions = collisions[config_index];
     end
-    // A same-row read with a partial mask must have been compared in every
-    // configuration, or the old-row contract went untested there.
+    // Same-row reads must have been compared in every configuration, with
+    // partial masks wherever a row has more than one unit, or the old-row
+    // contract went untested there.
     if (fewest_collisions < 100) begin
-      $display("ERROR: only %0d same-row reads with a partial mask in one configuration",
-               fewest_collisions);
+      $display("ERROR: only %0d same-row writes and reads in one configuration", fewest_collisions);
       total_errors++;
     end
+    for (int config_index = 0; config_index < CONFIGS; config_index++) begin
+      if (WIDTHS[config_index] > MASK_WS[config_index] && partials[config_index] < 50) begin
+        $display("ERROR %0dx%0d: only %0d same-row reads with a partial mask",
+                 DEPTHS[config_index], WIDTHS[config_index], partials[config_index]);
+        total_errors++;
+      end
+    end
     if (total_errors == 0 && total_compares == CONFIGS * CYCLES) begin
-      $display("RESULT: PASS ram_macros (%0d compares, at least %0d same-row partial writes each)",
+      $display("RESULT: PASS ram_macros (%0d compares, at least %0d same-row writes each)",
                total_compares, fewest_collisions);
       $finish;
     end else begin

@@ -11,7 +11,9 @@
 module sst_ram_1r1w_checker #(
   parameter int unsigned  DEPTH  = 128,
   parameter int unsigned  WIDTH  = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+  parameter int unsigned  MASK_W = WIDTH,
+  localparam int unsigned ADDR_W = $clog2(DEPTH),
+  localparam int unsigned UNITS  = WIDTH / MASK_W
 ) (
   input logic              clk,
   input logic              read_enable,
@@ -20,7 +22,7 @@ module sst_ram_1r1w_checker #(
   input logic              write_enable,
   input logic [ADDR_W-1:0] write_addr,
   input logic [WIDTH-1:0]  write_data,
-  input logic [WIDTH-1:0]  write_mask
+  input logic [UNITS-1:0]  write_mask
 );
 
   // ---------------------------------------------------------------------------
@@ -32,6 +34,13 @@ module sst_ram_1r1w_checker #(
   logic             same_row;
   logic [WIDTH-1:0] expect_data;
   logic [WIDTH-1:0] expect_known;
+  logic [WIDTH-1:0] bit_mask;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < UNITS; unit++) begin
+      bit_mask[unit*MASK_W+:MASK_W] = {MASK_W{write_mask[unit]}};
+    end
+  end
 
   initial begin
     read_done = 1'b0;
@@ -47,8 +56,8 @@ module sst_ram_1r1w_checker #(
       expect_known <= known[read_addr];
     end
     if (write_enable) begin
-      shadow[write_addr] <= (shadow[write_addr] & ~write_mask) | (write_data & write_mask);
-      known[write_addr]  <= known[write_addr] | write_mask;
+      shadow[write_addr] <= (shadow[write_addr] & ~bit_mask) | (write_data & bit_mask);
+      known[write_addr]  <= known[write_addr] | bit_mask;
     end
   end
 
@@ -69,8 +78,9 @@ module sst_ram_1r1w_checker #(
 endmodule
 
 bind sst_ram_1r1w sst_ram_1r1w_checker #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH),
+    .MASK_W(MASK_W)
 ) u_checker (
     .clk         (clk),
     .read_enable (read_enable),

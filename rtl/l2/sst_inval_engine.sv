@@ -26,6 +26,7 @@ module sst_inval_engine
 
     // fills, mirrored into the duplicate tags
     input logic          [N_BANKS-1:0]               fill_bank,
+    input logic                                      fill_cancel,
     input sst_l2_entry_t                             fill_entry,
     input logic          [N_BANKS-1:0][WAY_ID_W-1:0] fill_way,
 
@@ -122,13 +123,55 @@ module sst_inval_engine
 
   assign va_vpn = va_fence.addr[VPN_W+OFFSET_W-1:OFFSET_W];
 
+  logic [N_BANKS-1:0][DUP_ROW_W-1:0] decide_row;
+
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_scan_row
     localparam int unsigned SET_W = $clog2(BANK_SETS[bank]);
     localparam int unsigned ROW_SHIFT = $clog2(BANK_ROW_SETS[bank]);
 
-    assign scan_row[bank] = sweep_read ? sweep_row_q
+    assign decide_row[bank] = sweep_read ? sweep_row_q
         : DUP_ROW_W'(va_vpn[BANK_LSB[bank]+:SET_W] >> ROW_SHIFT);
   end
+
+  // ---------------------------------------------------------------------------
+  // Read stage registers
+  // ---------------------------------------------------------------------------
+  // The row is read one cycle after the slot is decided, so the RAM address
+  // and enable leave flops. Taken straight from the ring input, they reach
+  // every duplicate-tag macro, and ABC cannot buffer a net to macro pins.
+  // A fill in the decide cycle is checked against the arriving message and
+  // one in the read cycle against the active one, so the extra cycle hides
+  // no entry.
+  logic                                      read_valid_q;
+  logic                                      read_sweep_q;
+  sst_fence_t                                read_fence_q;
+  logic       [CORE_ID_W-1:0]                read_issuer_q;
+  logic       [MAX_CORES-1:0]                read_members_q;
+  logic       [MAX_CORES-1:0]                read_finish_q;
+  logic       [  N_BANKS-1:0][DUP_ROW_W-1:0] read_row_q;
+  logic       [MAX_CORES-1:0]                decide_finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_sweep_q <= 1'b0;
+    end else begin
+      read_valid_q <= sweep_read || va_read;
+      read_sweep_q <= sweep_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_read || va_read) begin
+      read_fence_q   <= va_fence;
+      read_issuer_q  <= va_issuer;
+      read_members_q <= sweep_read ? sweep_members : '0;
+      read_finish_q  <= decide_finish;
+      read_row_q     <= decide_row;
+    end
+  end
+
+  assign scan_row = read_row_q;
 
   // ---------------------------------------------------------------------------
   // Duplicate tag RAMs, one row-wide RAM per bank
@@ -154,7 +197,7 @@ module sst_inval_engine
 
     logic [        SET_W-1:0] fill_set;
     logic [       ADDR_W-1:0] fill_row;
-    logic [ENTRIES*DUP_W-1:0] write_mask;
+    logic [      ENTRIES-1:0] write_mask;
     logic [ENTRIES*DUP_W-1:0] read_row;
 
     assign fill_set = fill_entry.vpn[BANK_LSB[bank]+:SET_W];
@@ -162,24 +205,25 @@ module sst_inval_engine
 
     always_comb begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        write_mask[entry*DUP_W+:DUP_W] = {DUP_W{(fill_way[bank] == WAY_ID_W'(entry % WAYS))
-            && ((32'(fill_set) & ((32'd1 << ROW_SHIFT) - 1)) == entry / WAYS)}};
+        write_mask[entry] = (fill_way[bank] == WAY_ID_W'(entry % WAYS))
+            && ((32'(fill_set) & ((32'd1 << ROW_SHIFT) - 1)) == entry / WAYS);
       end
     end
 
     // The 1 GiB and 512 GiB rows hold 3,648 bits, under the wrapper's default
-    // limit, and go to macros all the same because five 32x46 macros take far
+    // limit, and go to macros all the same because eight 32x46 macros take
     // less area than that many flops.
     sst_ram_1r1w #(
         .DEPTH         (DEPTH),
         .WIDTH         (ENTRIES * DUP_W),
+        .MASK_W        (DUP_W),
         .MACRO_MIN_BITS(0)
     ) u_ram (
         .clk         (clk),
-        .read_enable (sweep_read || va_read),
+        .read_enable (read_valid_q),
         .read_addr   (scan_row[bank][ADDR_W-1:0]),
         .read_data   (read_row),
-        .write_enable(fill_bank[bank]),
+        .write_enable(fill_bank[bank] && !fill_cancel),
         .write_addr  (fill_row),
         .write_data  ({ENTRIES{fill_dup_tag}}),
         .write_mask  (write_mask)
@@ -204,6 +248,7 @@ module sst_inval_engine
   sst_fence_t                                                compare_fence_q;
   logic       [CORE_ID_W-1:0]                                compare_issuer_q;
   logic       [MAX_CORES-1:0]                                compare_members_q;
+  logic       [MAX_CORES-1:0]                                compare_finish_q;
   logic       [  N_BANKS-1:0][  DUP_ROW_W-1:0]               compare_row_q;
   logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0]               compare_entry_valid_q;
   logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] compare_ctx_tag_q;
@@ -213,17 +258,18 @@ module sst_inval_engine
       compare_valid_q <= 1'b0;
       compare_sweep_q <= 1'b0;
     end else begin
-      compare_valid_q <= sweep_read || va_read;
-      compare_sweep_q <= sweep_read;
+      compare_valid_q <= read_valid_q;
+      compare_sweep_q <= read_sweep_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sweep_read || va_read) begin
-      compare_fence_q       <= va_fence;
-      compare_issuer_q      <= va_issuer;
-      compare_members_q     <= sweep_read ? sweep_members : '0;
-      compare_row_q         <= scan_row;
+    if (read_valid_q) begin
+      compare_fence_q       <= read_fence_q;
+      compare_issuer_q      <= read_issuer_q;
+      compare_members_q     <= read_members_q;
+      compare_finish_q      <= read_finish_q;
+      compare_row_q         <= read_row_q;
       compare_entry_valid_q <= scan_valid;
       compare_ctx_tag_q     <= scan_ctx_tag;
     end
@@ -282,22 +328,26 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // Sweep membership
   // ---------------------------------------------------------------------------
-  // A member joins at the current row pointer and leaves after the compare of
-  // the row just before it, so it sees every row exactly once.
+  // A member joins at the current row pointer and leaves the sweep when the
+  // row just before it is chosen, so it sees every row exactly once. Its done
+  // follows the compare of that row. A member that arrives now has its end
+  // row written in this cycle, so it cannot leave in it.
   logic [MAX_CORES-1:0] sweep_finish;
 
   always_comb begin
     for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
-      sweep_finish[issuer] = compare_valid_q && compare_sweep_q && compare_members_q[issuer]
-          && (compare_row_q[0] == sweep_end_row_q[issuer]);
+      decide_finish[issuer] = sweep_read && sweep_members_q[issuer]
+          && (sweep_row_q == sweep_end_row_q[issuer]);
     end
   end
+
+  assign sweep_finish = (compare_valid_q && compare_sweep_q) ? compare_finish_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_members_q <= '0;
     end else begin
-      sweep_members_q <= (sweep_members_q & ~sweep_finish) | (arrive_asid ? arrive_onehot : '0);
+      sweep_members_q <= (sweep_members_q & ~decide_finish) | (arrive_asid ? arrive_onehot : '0);
     end
   end
 

@@ -82,7 +82,10 @@ module sst_l2_array
   logic [   WAY_W-1:0] fill_victim;
   logic [    WAYS-1:0] fill_free;
   logic [    WAYS-1:0] fill_free_first;
+  logic                fill_write;
 
+  // The cancel comes late in the cycle from the walk-epoch check.
+  assign fill_write      = fill_valid && !fill_cancel;
   assign fill_set        = fill_entry.vpn[INDEX_LSB+:SET_W];
   assign fill_set_valid  = valid_q[fill_set];
 
@@ -110,26 +113,27 @@ module sst_l2_array
   // ---------------------------------------------------------------------------
   // Every way of a set shares one row-wide RAM, and the write mask selects
   // the victim way.
-  logic [WAYS*ENTRY_W-1:0] ram_write_mask;
+  logic [        WAYS-1:0] ram_write_mask;
   logic [WAYS*ENTRY_W-1:0] ram_read_row;
   logic [     ENTRY_W-1:0] ram_read_data [WAYS];
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      ram_write_mask[way*ENTRY_W+:ENTRY_W] = {ENTRY_W{fill_victim == WAY_W'(way)}};
-      ram_read_data[way]                   = ram_read_row[way*ENTRY_W+:ENTRY_W];
+      ram_write_mask[way] = (fill_victim == WAY_W'(way));
+      ram_read_data[way]  = ram_read_row[way*ENTRY_W+:ENTRY_W];
     end
   end
 
   sst_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WAYS * ENTRY_W)
+      .DEPTH (SETS),
+      .WIDTH (WAYS * ENTRY_W),
+      .MASK_W(ENTRY_W)
   ) u_ram (
       .clk         (clk),
       .read_enable (read_valid),
       .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
       .read_data   (ram_read_row),
-      .write_enable(fill_valid),
+      .write_enable(fill_write),
       .write_addr  (fill_set),
       .write_data  ({WAYS{fill_entry}}),
       .write_mask  (ram_write_mask)
@@ -157,8 +161,8 @@ module sst_l2_array
   // A context clear and a fill can meet on one way. The fill is applied after
   // it because its context tag is never the one being cleared. Invalidation
   // clears are applied after the fill, so an invalidation wins. A cancelled
-  // fill has already overwritten its way's payload, so it leaves the way
-  // invalid.
+  // fill writes nothing and leaves its victim as it was, but still moves the
+  // replacement pointer, which keeps the late cancel off that path.
   logic [SETS-1:0][WAYS-1:0] inval_clear;
 
   always_comb begin
@@ -191,10 +195,8 @@ module sst_l2_array
           end
         end
       end
-      if (fill_valid) begin
-        valid_q[fill_set][fill_victim] <= !fill_cancel;
-        pointer_q[fill_set]            <= fill_victim + 1'b1;
-      end
+      if (fill_write) valid_q[fill_set][fill_victim] <= 1'b1;
+      if (fill_valid) pointer_q[fill_set] <= fill_victim + 1'b1;
       for (int unsigned set = 0; set < SETS; set++) begin
         for (int unsigned way = 0; way < WAYS; way++) begin
           if (inval_clear[set][way]) valid_q[set][way] <= 1'b0;
@@ -204,7 +206,7 @@ module sst_l2_array
   end
 
   always_ff @(posedge clk) begin
-    if (fill_valid) ctx_tag_q[fill_set][fill_victim] <= fill_ctx_tag;
+    if (fill_write) ctx_tag_q[fill_set][fill_victim] <= fill_ctx_tag;
   end
 
   // ---------------------------------------------------------------------------
@@ -219,7 +221,7 @@ module sst_l2_array
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) forward_valid_q <= 1'b0;
-    else forward_valid_q <= fill_valid;
+    else forward_valid_q <= fill_write;
   end
 
   always_ff @(posedge clk) begin

@@ -29,20 +29,22 @@ module sst_l2_array_checker
   // ---------------------------------------------------------------------------
   // Fill outcome
   // ---------------------------------------------------------------------------
-  // A cancelled fill has written its way's payload, so only the valid bit
-  // keeps the stale leaf from being hit.
+  // A cancelled fill writes nothing, so a way that was invalid stays so.
   logic             cancel_q;
+  logic             cancel_was_valid_q;
   logic             install_q;
   logic [SET_W-1:0] fill_set_q;
   logic [WAY_W-1:0] fill_way_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cancel_q  <= 1'b0;
-      install_q <= 1'b0;
+      cancel_q           <= 1'b0;
+      cancel_was_valid_q <= 1'b0;
+      install_q          <= 1'b0;
     end else begin
-      cancel_q  <= fill_valid && fill_cancel;
-      install_q <= fill_valid && !fill_cancel && enable && !inval_clear[fill_set][fill_victim];
+      cancel_q           <= fill_valid && fill_cancel;
+      cancel_was_valid_q <= valid_q[fill_set][fill_victim];
+      install_q          <= fill_valid && !fill_cancel && enable && !inval_clear[fill_set][fill_victim];
     end
   end
 
@@ -53,9 +55,10 @@ module sst_l2_array_checker
     end
   end
 
-  a_cancelled_fill_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_q |-> !valid_q[fill_set_q][fill_way_q])
-  else $error("cancelled fill left its way valid");
+  a_cancelled_fill_not_installed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_q && !cancel_was_valid_q |-> !valid_q[fill_set_q][fill_way_q])
+  else $error("cancelled fill made its way valid");
 
   a_fill_installed :
   assert property (@(posedge clk) disable iff (!rst_n) install_q |-> valid_q[fill_set_q][fill_way_q])

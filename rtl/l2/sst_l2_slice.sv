@@ -271,6 +271,7 @@ module sst_l2_slice
       .ctx_valid           (ctx_valid),
       .ctx_key             (ctx_key),
       .fill_bank           (bank_fill),
+      .fill_cancel         (fill_cancel),
       .fill_entry          (fill_entry),
       .fill_way            (bank_fill_way),
       .scan_row            (scan_row),

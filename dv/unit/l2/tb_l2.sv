@@ -749,10 +749,10 @@ module tb_l2;
       latency = int'(cycle - fence_arrive[issuer]);
       kind    = kind_class(fence_of[issuer].kind);
       if (latency < 2) fail($sformatf("issuer %0d done %0d cycles after arrival", issuer, latency));
-      if (kind == 0 && latency > 3) fail($sformatf("address fence done after %0d cycles", latency));
+      if (kind == 0 && latency > 4) fail($sformatf("address fence done after %0d cycles", latency));
       if (kind == 2 && latency != 2)
         fail($sformatf("VM-scoped fence done after %0d cycles", latency));
-      if (kind == 1 && latency > 129 + va_arrivals_since[issuer])
+      if (kind == 1 && latency > 130 + va_arrivals_since[issuer])
         fail($sformatf("ASID fence done after %0d cycles", latency));
       if (latency > latency_max_of[kind]) latency_max_of[kind] = latency;
       latency_count_of[kind]++;
@@ -1483,7 +1483,7 @@ module tb_l2;
     repeat (20) @(posedge clk);
     release_walks();
     wait_quiet();
-    if (fence_done[3] - fence_arrive[3] != 2) fail("address fence done latency");
+    if (fence_done[3] - fence_arrive[3] != 3) fail("address fence done latency");
     measure("VA_ASID", 3);
     after_done = -1;
     for (int id = 16; id < 30; id++) if (request_of[id].issue == fence_done[3] + 1) after_done = id;
@@ -1657,7 +1657,7 @@ module tb_l2;
     measure("VA_ASID", 11);
     measure("VA_ASID", 12);
     for (int issuer = 9; issuer <= 12; issuer++) begin
-      if (fence_done[issuer] - fence_arrive[issuer] > 3)
+      if (fence_done[issuer] - fence_arrive[issuer] > 4)
         fail($sformatf("address fence of issuer %0d waited more than one cycle", issuer));
     end
     for (int page = 0; page < 32; page += 5) begin
@@ -1789,7 +1789,7 @@ module tb_l2;
           && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_enable
           && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.read_addr
           == u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_addr) begin
-        if (u_dut.u_inval_engine.sweep_read) sweep_collisions[bank]++;
+        if (u_dut.u_inval_engine.read_sweep_q) sweep_collisions[bank]++;
         else va_collisions[bank]++;
       end
       if (rst_n && u_dut.g_bank[bank].u_array.u_ram.read_enable
@@ -1840,7 +1840,8 @@ module tb_l2;
         force_g_level  = 0;
         force_global   = 0;
 
-        // the sweep reads row pointer p + 10 twenty cycles after the arrival
+        // the sweep chooses row pointer p + 10 twenty cycles after the arrival
+        // and reads it in the next cycle
         row = (int'(u_dut.u_inval_engine.sweep_row_q) + 10) % dup_rows(level);
         for (int row_set = 0; row_set < sst_l2_pkg::BANK_ROW_SETS[level]; row_set++) begin
           for (int page = 0; page < 3; page++) begin
@@ -1857,7 +1858,7 @@ module tb_l2;
 
         // the MSHR fills in the cycle after the walk result is due
         arrival      = cycle + 6;
-        walks[0].due = arrival + 19 + offset;
+        walks[0].due = arrival + 20 + offset;
         hold_walks   = 0;
         send_fence(6, FENCE_VS_ASID, fenced, '0, arrival);
         wait_quiet();
@@ -1915,9 +1916,9 @@ module tb_l2;
         repeat (8) @(posedge clk);
         if (walks.size() != 1) fail("address fence and fill: walk missing");
 
-        // an address fence reads the duplicate tags in its arrival cycle
+        // an address fence reads the duplicate tags in the cycle after arrival
         arrival      = cycle + 6;
-        walks[0].due = arrival - 1 + offset;
+        walks[0].due = arrival + offset;
         hold_walks   = 0;
         send_fence(7, FENCE_VS_VA_ASID, ctx, fenced_vpn, arrival);
         wait_quiet();
