@@ -212,7 +212,10 @@ module sst_inval_engine
 
     // The 1 GiB and 512 GiB rows hold 3,648 bits, under the wrapper's default
     // limit, and go to macros all the same because eight 32x46 macros take
-    // less area than that many flops.
+    // less area than that many flops. The row in read_row_q is read every
+    // cycle, because an enable would put read_valid_q on the read enable of
+    // every duplicate-tag macro, a net ABC cannot buffer. Only the compare
+    // after a read cycle uses the data.
     sst_ram_1r1w #(
         .DEPTH         (DEPTH),
         .WIDTH         (ENTRIES * DUP_W),
@@ -220,7 +223,7 @@ module sst_inval_engine
         .MACRO_MIN_BITS(0)
     ) u_ram (
         .clk         (clk),
-        .read_enable (read_valid_q),
+        .read_enable (1'b1),
         .read_addr   (scan_row[bank][ADDR_W-1:0]),
         .read_data   (read_row),
         .write_enable(fill_bank[bank] && !fill_cancel),

@@ -124,13 +124,16 @@ module sst_l2_array
     end
   end
 
+  // The RAM reads the request's set every cycle, and only a compare after a
+  // valid read uses the data. An enable would put the request valid on the
+  // read enable of every payload macro, a net ABC cannot buffer.
   sst_ram_1r1w #(
       .DEPTH (SETS),
       .WIDTH (WAYS * ENTRY_W),
       .MASK_W(ENTRY_W)
   ) u_ram (
       .clk         (clk),
-      .read_enable (read_valid),
+      .read_enable (1'b1),
       .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
       .read_data   (ram_read_row),
       .write_enable(fill_write),
