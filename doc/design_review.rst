@@ -4,7 +4,9 @@ Seedsnipe-TLB design review
 
 The architecture plan was reviewed against the requirements before design
 work. Each finding below is a concrete failing case. Rows R1 to R10 come from
-the first review, and rows S1 to S6 from a second review of the plan. Every finding held for the
+the first review, and rows S1 to S6 from a second review of the plan. Row C3
+comes from the review of the change that put the duplicate tags and superpage
+banks in row-wide macros. Every finding held for the
 plan, and the design was changed as stated. The last column names the make
 target or check that covers it (``top-*`` stands for every build the test
 runs on), or says that it is not written yet. Such rows are also in the known
@@ -58,4 +60,12 @@ S5   An A/D exclusive that keeps failing ends in an access     wrong fault      
      fault on a valid PTE.                                                            again later; no fault is reported.                         ``top-*-ad_competitor``
 S6   Round-robin slot admission lets an address fence take     missed target          Slots are granted in order of request arrival, round       ``top-default-ring_admission_order``
      about 73 cycles.                                                                 robin within one cycle.
+C3   The ASID sweep reads a duplicate-tag row in the cycle a   data corruption,       The wrapper's contract, that a read of the row written in  ``sim-ram-macros``,
+     fill writes another entry of that row in a row-wide       depending on the       its cycle returns the old contents of the whole row, is    ``sst_ram_1r1w_checker``,
+     macro. If the macro returns undefined data for the whole  macro                  stated, held by the flop and macro models and asserted by  ``unit-l2``
+     row, the sweep misses a covered entry and the fence is                           a bound checker. With a macro that cannot promise it, the  (``sweep_fill_same_row``,
+     acknowledged with it still valid.                                                fill would yield to the read for one cycle and check its   ``va_fence_fill_same_row``,
+                                                                                      epoch again. Valid bits and context tags are sampled with  ``lookup_fill_same_row``),
+                                                                                      the read.                                                  top-level: ``slice_row_collision``
+                                                                                                                                                 (not written yet)
 ===  ========================================================  =====================  =========================================================  ==============================

@@ -733,7 +733,11 @@ requests of several L1s to one page at one slice      one MSHR holds them all, o
                                                       entry in the same cycle
 miss at a slice with all 16 MSHRs busy and none       answered retry to the L1, which presents it again; the
 matching                                              core sees only a longer latency
-L2 lookup in the cycle a fill writes its set          the lookup sees the filled entry
+L2 lookup in the cycle a fill writes its set          the lookup sees the filled entry and every other way
+                                                      as stored
+duplicate-tag read (address lookup or sweep) in the   the read sees every other entry of the row as stored
+cycle a fill writes another entry of its row          and not the new entry, which is checked against
+                                                      every active message
 two fills of one superpage from different 4 KiB       both may be installed; they hold the same translation
 misses
 L1 lookup in the cycle a fill is written              the lookup may miss and is sent to the L2 again
@@ -869,14 +873,68 @@ is read.
 Slice node
 ----------
 
+Arrays and RAM wrapper
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every slice array is a 1R1W RAM behind the wrapper ``sst_ram_1r1w``, with one row
+per set (per two sets in the 4 KiB duplicate tags). A fill writes one entry of a row
+under a write mask with one bit per entry, so every way of a row shares one RAM. Under
+synthesis the wrapper tiles the ``fakeregfile`` register-file macros of the PDK. Each
+entry starts a new macro column, and its mask bit drives the write enables of its own
+tiles. The macros' per-bit ``wmask_in`` pins are tied high, because one mask bit on
+every ``wmask_in`` pin of its entry is a net of 57 to 162 macro pins that synthesis
+cannot buffer. For the same reason every slice RAM reads in every cycle with its read
+enable tied high, and only the compare after a valid read uses the data. The arrays
+are listed below.
+
+========================  ====  ==========  =========  ============
+RAM                       Rows  Row width   Mask unit  Macros
+========================  ====  ==========  =========  ============
+4 KiB payload             128   1,296 bits  162 bits   24 of 128x64
+2 MiB payload             32    648 bits    162 bits   16 of 32x46
+1 GiB payload             16    648 bits    162 bits   16 of 32x46
+512 GiB payload           16    648 bits    162 bits   16 of 32x46
+4 KiB duplicate tags      64    912 bits    57 bits    16 of 64x64
+2 MiB duplicate tags      32    228 bits    57 bits    8 of 32x46
+1 GiB duplicate tags      16    228 bits    57 bits    8 of 32x46
+512 GiB duplicate tags    16    228 bits    57 bits    8 of 32x46
+========================  ====  ==========  =========  ============
+
+Read data appears in the cycle after the read and is held until the next read. The
+wrapper's contract is that a read of the row written in the same cycle returns the
+old contents of the whole row, the masked entry and the unmasked entries alike. The
+flop model, the macro models and the checker ``sst_ram_1r1w_checker``, which is bound
+into every wrapper, hold it. The slice relies on it in two places:
+
+- A lookup that reads a set in the cycle a fill writes one of its ways sees every
+  other way as stored. The filled way is taken from the forwarding register at the
+  compare.
+- An address lookup or a sweep read of a duplicate-tag row in the cycle a fill writes
+  one entry of that row sees every other entry as stored, and the valid bits and
+  context tags sampled with the read describe the same row. The new entry is not
+  seen, and the fill is checked against every active message instead (rule 3).
+
+A macro that returned undefined data for a row written in its read cycle would hide
+entries of that row from the read. With such a macro the slice would have to hold
+the fill for one cycle when it meets a read of the same row, and check its epoch again
+in the cycle it is written. The simulation models of the ``fakeregfile`` macros
+return the old row, and the Liberty files give no behaviour of their own for this
+case, so a register file that replaces them must be checked against the contract
+first. No fill is held in this design.
+
+Valid bits, context tags and replacement pointers stay in flops, because every
+invalidation clears valid bits of many entries at once and the VM-scoped types compare
+every context tag in one cycle.
+
 Duplicate tags
 ~~~~~~~~~~~~~~
 
 Each slice has an invalidation engine that keeps a copy of the tags of both arrays
-in 1R1W RAMs. A fill writes the copy in the same cycle as the main array, so the copy
-always matches it. A duplicate entry holds the VPN down to the combined page size, the
-ASID, the global bit and the first-stage leaf size. The virtualization bit and VMID
-of an entry come from its context tag through the context table. One row holds two
+in one row-wide 1R1W RAM per bank. A fill writes its own entry of the row through the
+write mask in the same cycle as the main array, so the copy always matches it. A
+duplicate entry holds the VPN down to the combined page size, the ASID, the global
+bit and the first-stage leaf size. The virtualization bit and VMID of an entry come
+from its context tag through the context table. One row holds two
 4 KiB sets and one set of each superpage bank, and the superpage banks wrap, so 64 row
 reads cover every entry. The engine only clears valid flops and never uses the array
 ports, so lookups continue at one per cycle during every invalidation.
@@ -888,10 +946,10 @@ cycle the message is at the slice node to the cycle of the done pulse.
 =============  ===========================================================  ===================
 Types          Slice action                                                 Done latency
 =============  ===========================================================  ===================
-Address        one read of the 4 KiB set and of the set of each superpage   2, or 3 after a
+Address        one read of the 4 KiB set and of the set of each superpage   3, or 4 after a
                bank that can hold the address, covered entries cleared in   sweep read
-               the next cycle
-ASID           joins the sweep                                              128 or 129, plus 1
+               the cycle after the read
+ASID           joins the sweep                                              129 or 130, plus 1
                                                                             per address lookup
                                                                             that takes a sweep
                                                                             slot
@@ -907,13 +965,19 @@ lookup hold every entry derived from the leaf that maps the address. Each entry 
 is tested with the coverage test above and cleared when it is covered and was valid
 at the read.
 
-The sweep reads one row at most every second cycle. A by-ASID message joins at the
-row the sweep will read next and is done after the compare of the row before it, so
+The read slot is decided in one cycle and the duplicate tags are read in the next,
+with the valid bits and context tags sampled in that read cycle. The extra cycle keeps
+the ring input off the address and enable pins of the duplicate-tag macros. A fill in
+the deciding cycle is checked against the arriving message and a fill in the read cycle
+against the active one, so no entry escapes through it.
+
+The sweep takes one row at most every second cycle. A by-ASID message joins at the
+row the sweep will take next and is done after the compare of the row before it, so
 it sees every row once. Messages that join at different times share the same reads,
-and each row read is compared against every member. An address lookup takes the read
-port in its arrival cycle unless the sweep reads in that cycle. It then takes the next
-cycle, ahead of the sweep, so it never waits more than one cycle and the sweep is
-delayed by at most one cycle for each such lookup.
+and each row read is compared against every member. An address lookup takes the slot
+in its arrival cycle unless the sweep takes that cycle. It then takes the next cycle,
+ahead of the sweep, so it never waits more than one cycle and the sweep is delayed by
+at most one cycle for each such lookup.
 
 The VM-scoped types clear by context tag alone. The GPA type therefore clears every
 entry of its VMID (or of every VMID when ``all_vmids`` is set), and all VS-stage for a
@@ -938,9 +1002,9 @@ walker pool accepts it, and the result is checked in the cycle it reaches the MS
 The check uses the MSHR's page and context with the first-stage size and global bit of
 the result. A fault or rewalk has no leaf and is tested as a non-global 512 GiB
 translation of its context. A covered result, or one that the pool returns with
-``dropped`` set, is neither installed nor answered. The fill of a covered result still
-writes the way it chose, because the check ends late in the cycle, and leaves that way
-invalid. The MSHR keeps its waiters and sends
+``dropped`` set, is neither installed nor answered. The fill of a covered result
+writes neither array nor the duplicate tags, and the way it chose keeps its entry.
+Only the replacement pointer of the set moves. The MSHR keeps its waiters and sends
 the walk again once its own response has arrived and the descriptors it waits for have
 retired. A result marked by the pool waits for every watched descriptor that is still
 active, because the slice cannot tell which one marked it. Faults are answered but
