@@ -58,13 +58,18 @@ is `doc/design_review.rst`, and the register header for software is
   cycle the miss is presented (groups of eight pick their winners while the
   groups are compared), lookup and multicast completion lanes.
 - L2 slice (`rtl/l2`): 4 KiB array of 128 sets by 8 ways and superpage banks
-  behind 1R1W RAM wrappers, a 32-entry context table, a three-cycle lookup,
-  16 MSHRs merging misses of any L1. Its invalidation engine keeps duplicate
-  tags (two sets per row), serves an address fence with one read, runs one
-  shared ASID sweep at one read every second cycle, and clears VM-scoped
-  types in one cycle by context tag. A hit on an entry that an active
-  invalidation covers is answered as a miss, and walk results are checked
-  by walk epoch at the MSHR.
+  of 32, 16 and 16 sets by 4 ways, each bank one row-wide 1R1W RAM written
+  one way at a time through the wrapper's write mask and mapped to the PDK's
+  register-file macros, with valid bits, context tags and replacement
+  pointers in flops. A 32-entry context table, a three-cycle lookup with
+  same-cycle fill forwarding, 16 MSHRs merging misses of any L1. Its
+  invalidation engine keeps duplicate tags in row-wide macros as well (two 4
+  KiB sets per row), serves an address fence with one read, runs one shared
+  ASID sweep at one read every second cycle, and clears VM-scoped types in
+  one cycle by context tag. A read of a row written in the same cycle
+  returns the old row, as a checker bound into every RAM wrapper asserts. A
+  hit on an entry that an active invalidation covers is answered as a miss,
+  and walk results are checked by walk epoch at the MSHR.
 - Walker pool (`rtl/walker`): `N_WALKERS` contexts sharing one step
   pipeline, single-stage, G-stage-only and nested walks of up to 24 reads,
   A/D updates by exclusive read-modify-write with retry. Three walk caches
@@ -226,19 +231,27 @@ Requirement conflicts and misses:
   would have cut the compile of the large coroutine files.
 - Timing figures are before placement with ideal clocks, and no layout has
   been made. The reset release from the synchronizer to every unit is not
-  timed. The thinnest setup paths are in the L1 (272.4 ps, crossbar ready
-  to the walk-epoch watch sets) and in the slice (275.3 ps, ring message to
-  the invalidation engine's compare registers). The L1's slack on its
-  crossbar ready and request valid paths moved by tens of picoseconds from
-  one ABC run to the next while it was being changed.
+  timed. The thinnest setup paths are in the L1 (272.4 ps, crossbar ready to
+  the walk-epoch watch sets) and in the slice (389.4 ps, the MSHR's fill
+  page to the context tags of the 4 KiB array, `synth-slice`). The L1's
+  slack on its crossbar ready and request valid paths moved by tens of
+  picoseconds from one ABC run to the next while it was being changed.
 - The requirements ask for 16 reads outstanding by ID. The memory port uses
   16 read IDs (two per walker), but a walker presents its next access only
   after the response to its previous one, so at most 8 reads are
   outstanding at once in the default build.
-- The L2 slice is large: about 754,000 cells, of which some 95,000 are flops
-  of RAMs under the 4,096-bit macro limit (duplicate tags and the 1 GiB and
-  512 GiB payload banks). A write mask on the RAM wrapper would let one
-  row-wide macro hold them. `synth-slice` runs about 21 to 23 minutes.
+- The L2 slice is close to its own budget of 300,000 standard cells:
+  `synth-slice` gives 285,207 cells, 112 of them register-file macros, and
+  prints the breakdown per module. Of its 21,936 flops, 8,192 stay in flops
+  by design: the valid bits (1,280), the 5-bit context tags (6,400) and the
+  replacement pointers (512), because an invalidation clears many valid bits
+  in one cycle and a VM-scoped type compares every context tag at once. The
+  MSHRs hold 6,150 flops, the context table 3,488, and the lookup pipeline,
+  walk epochs, fill forwarding and invalidation engine the rest. Every entry
+  of a RAM row starts a new macro column, because its mask bit drives the
+  write enables of its own tiles. By the Liberty areas this padding adds
+  about 2,200 um2 of macros (16,207 against 14,020 for packed rows).
+  `synth-slice` ran 28 to 33 minutes here on a loaded machine.
 
 Features and checks not yet done:
 
@@ -269,8 +282,14 @@ Weaknesses found while testing:
   contention.
 - `rtl/l1/sst_l1_miss_queue.sv` holds about 760 lines, past the split guideline
   of about 600 lines of logic.
-- A slice fill whose walk result is found covered late in the cycle still
-  writes its way and leaves it invalid, which costs one entry.
+- The slice's payload and duplicate-tag RAMs read every cycle with their
+  read enables tied high, and their macros' `wmask_in` pins are tied high,
+  because the enable and mask nets would reach tens of macro pins that
+  synthesis cannot buffer before placement. This costs read power. With
+  layout, buffered enables could come back.
+- The duplicate tags are read in the cycle after the read slot is chosen,
+  which adds one cycle to every slice done (address 3 or 4 cycles, ASID 129
+  or 130).
 - Registering R and B in the memory port added one cycle to every walk
   access. Its AR, AW and W buffers hold one request per walker, so a stalled
   channel never holds back another, and they make up most of its area.
