@@ -7,9 +7,9 @@ work. Each finding below is a concrete failing case. Rows R1 to R10 come from
 the first review, rows S1 to S6 from a second review of the plan, and rows
 starting with C from the review of the later changes to the plan. Every
 finding held for the plan, and the design was changed as stated. The last
-column names the make target or check that covers it (``top-*`` stands for every build the test
-runs on), or says that it is not written yet. Such rows are also in the known
-issues of the README.
+column names the make target or check that covers it (``top-*`` stands for
+every build the test runs on), or says that it is not written yet. Such rows
+are also in the known issues of the README.
 
 ===  ========================================================  =====================  =========================================================  ==============================
 ID   Failing case                                              Severity               Fix or reason for none                                     Covering test or run
@@ -71,6 +71,14 @@ C2   With hardware A/D updates disabled, a store hits an       hang             
      forever.                                                                         and its GPA. The slow-miss bits use the enable of the      ``top-*-regs_hw_ad_disable``,
                                                                                       lookup cycle, and a drain uses the enable of its own       ``top-*-regs_hw_ad_switch``
                                                                                       cycle.
+C3   The ASID sweep reads a duplicate-tag row in the cycle a   data corruption,       The wrapper's contract, that a read of the row written in  ``sim-ram-macros``,
+     fill writes another entry of that row in a row-wide       depending on the       its cycle returns the old contents of the whole row, is    ``sst_ram_1r1w_checker``,
+     macro. If the macro returns undefined data for the whole  macro                  stated, held by the flop and macro models and asserted by  ``unit-l2``
+     row, the sweep misses a covered entry and the fence is                           a bound checker. With a macro that cannot promise it, the  (``sweep_fill_same_row``,
+     acknowledged with it still valid.                                                fill would yield to the read for one cycle and check its   ``va_fence_fill_same_row``,
+                                                                                      epoch again. Valid bits and context tags are sampled with  ``lookup_fill_same_row``),
+                                                                                      the read.                                                  top-level: ``slice_row_collision``
+                                                                                                                                                 (not written yet)
 C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
      on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
      page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,

@@ -82,7 +82,10 @@ module sst_l2_array
   logic [   WAY_W-1:0] fill_victim;
   logic [    WAYS-1:0] fill_free;
   logic [    WAYS-1:0] fill_free_first;
+  logic                fill_write;
 
+  // The cancel comes late in the cycle from the walk-epoch check.
+  assign fill_write      = fill_valid && !fill_cancel;
   assign fill_set        = fill_entry.vpn[INDEX_LSB+:SET_W];
   assign fill_set_valid  = valid_q[fill_set];
 
@@ -106,24 +109,38 @@ module sst_l2_array
   end
 
   // ---------------------------------------------------------------------------
-  // Payload RAMs, one per way
+  // Payload RAM, one row per set
   // ---------------------------------------------------------------------------
-  logic [ENTRY_W-1:0] ram_read_data[WAYS];
+  // Every way of a set shares one row-wide RAM, and the write mask selects
+  // the victim way.
+  logic [        WAYS-1:0] ram_write_mask;
+  logic [WAYS*ENTRY_W-1:0] ram_read_row;
+  logic [     ENTRY_W-1:0] ram_read_data [WAYS];
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    sst_ram_1r1w #(
-        .DEPTH(SETS),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
-        .clk         (clk),
-        .read_enable (read_valid),
-        .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
-        .read_data   (ram_read_data[way]),
-        .write_enable(fill_valid && (fill_victim == WAY_W'(unsigned'(way)))),
-        .write_addr  (fill_set),
-        .write_data  (fill_entry)
-    );
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      ram_write_mask[way] = (fill_victim == WAY_W'(way));
+      ram_read_data[way]  = ram_read_row[way*ENTRY_W+:ENTRY_W];
+    end
   end
+
+  // The RAM reads the request's set every cycle, and only a compare after a
+  // valid read uses the data. An enable would put the request valid on the
+  // read enable of every payload macro, a net ABC cannot buffer.
+  sst_ram_1r1w #(
+      .DEPTH (SETS),
+      .WIDTH (WAYS * ENTRY_W),
+      .MASK_W(ENTRY_W)
+  ) u_ram (
+      .clk         (clk),
+      .read_enable (1'b1),
+      .read_addr   (read_vpn[INDEX_LSB+:SET_W]),
+      .read_data   (ram_read_row),
+      .write_enable(fill_write),
+      .write_addr  (fill_set),
+      .write_data  ({WAYS{fill_entry}}),
+      .write_mask  (ram_write_mask)
+  );
 
   // ---------------------------------------------------------------------------
   // Row scan for the invalidation engine
@@ -147,8 +164,8 @@ module sst_l2_array
   // A context clear and a fill can meet on one way. The fill is applied after
   // it because its context tag is never the one being cleared. Invalidation
   // clears are applied after the fill, so an invalidation wins. A cancelled
-  // fill has already overwritten its way's payload, so it leaves the way
-  // invalid.
+  // fill writes nothing and leaves its victim as it was, but still moves the
+  // replacement pointer, which keeps the late cancel off that path.
   logic [SETS-1:0][WAYS-1:0] inval_clear;
 
   always_comb begin
@@ -181,10 +198,8 @@ module sst_l2_array
           end
         end
       end
-      if (fill_valid) begin
-        valid_q[fill_set][fill_victim] <= !fill_cancel;
-        pointer_q[fill_set]            <= fill_victim + 1'b1;
-      end
+      if (fill_write) valid_q[fill_set][fill_victim] <= 1'b1;
+      if (fill_valid) pointer_q[fill_set] <= fill_victim + 1'b1;
       for (int unsigned set = 0; set < SETS; set++) begin
         for (int unsigned way = 0; way < WAYS; way++) begin
           if (inval_clear[set][way]) valid_q[set][way] <= 1'b0;
@@ -194,7 +209,7 @@ module sst_l2_array
   end
 
   always_ff @(posedge clk) begin
-    if (fill_valid) ctx_tag_q[fill_set][fill_victim] <= fill_ctx_tag;
+    if (fill_write) ctx_tag_q[fill_set][fill_victim] <= fill_ctx_tag;
   end
 
   // ---------------------------------------------------------------------------
@@ -209,7 +224,7 @@ module sst_l2_array
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) forward_valid_q <= 1'b0;
-    else forward_valid_q <= fill_valid;
+    else forward_valid_q <= fill_write;
   end
 
   always_ff @(posedge clk) begin
