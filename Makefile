@@ -45,6 +45,19 @@ sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do te
                   | sed 's,^./,,; s,cpp$$,o,')" sim \
                   $(if $(SIM_TIDY),&& find $(1) -maxdepth 1 \( -name '*.cpp' -o -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete); }
 
+# Coverage builds, which make ci asks for through the environment. Line and
+# branch points are placed in the shipped RTL only, and the bound cover modules
+# of dv/cover join every build that holds their unit. Each run writes its own
+# data file for make coverage.
+COVERAGE    ?=
+COVER_F     := dv/cover/cover.f
+COVER_DIR    = $(BUILD)/coverage
+COVER_FLAGS := --coverage-line --coverage-user dv/cover/coverage.vlt
+COVER_SV    := $(shell cat $(COVER_F) 2> /dev/null)
+cover_build  = $(if $(COVERAGE),$(COVER_FLAGS) $(2))
+cover_run    = $(if $(COVERAGE),+verilator+coverage+file+$(COVER_DIR)/$(1).dat)
+unit_covers  = $(foreach file,$(COVER_SV),$(if $(filter %/$(subst _cover.sv,.sv,$(notdir $(file))),$(shell cat dv/unit/$(1)/tb.f)),$(file)))
+
 # C++ object cache, shared by every build below BUILD and by the mutant
 # copies, whose objects differ from the product's in a few files only
 OBJCACHE          ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
@@ -122,10 +135,12 @@ UNIT_OPT_ring       := -O0
 
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
-	+{ $(VERILATOR) $(VERILATE_FLAGS) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f --top-module tb_$* -o sim \
+	@mkdir -p $(COVER_DIR) && rm -f $(COVER_DIR)/$@.dat
+	+{ $(VERILATOR) $(VERILATE_FLAGS) --Mdir $(BUILD)/unit-$* -f dv/unit/$*/tb.f \
+	  $(call cover_build,,$(call unit_covers,$*)) --top-module tb_$* -o sim \
 	  && $(call sim_make,$(BUILD)/unit-$*,tb_$*,$(or $(UNIT_OPT_$*),-O1)); } \
 	  > $(BUILD)/unit-$*/build.log 2>&1 || (tail -40 $(BUILD)/unit-$*/build.log; echo BUILD FAILED; exit 1)
-	$(BUILD)/unit-$*/sim $(RUN_FLAGS) > $(BUILD)/unit-$*/run.log 2>&1; \
+	$(BUILD)/unit-$*/sim $(RUN_FLAGS) $(call cover_run,$@) > $(BUILD)/unit-$*/run.log 2>&1; \
 	  status=$$?; tail -20 $(BUILD)/unit-$*/run.log; \
 	  test $$status -eq 0 && grep -q "RESULT: PASS" $(BUILD)/unit-$*/run.log
 	@$(PASS)
@@ -159,6 +174,9 @@ mutants-%:
 
 # One row, so that CI runs the rows side by side. A row waits for its test to
 # pass on the product, whose objects its own build then finds in the cache.
+# Under make ci the copies are coverage builds like the product, because a
+# plain copy would find none of the product's objects and compile its whole
+# bench again. Their data files stay in the copy and are never merged.
 MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ { print "mutant-" $$1 ":" $$8 }' dv/mutants/table.tsv)
 $(foreach row,$(MUTANT_TESTS),$(eval $(row)))
 
@@ -169,7 +187,8 @@ mutant-%:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(MUTANT_CHECKS)
+FORMAL_CHECKS ?=
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL_CHECKS) $(MUTANT_CHECKS) coverage
 
 # CI runs each top-level build and each unit test as one goal, whose recipe
 # goes on to the checks that wait for it, the longest first. Make starts a goal
@@ -197,5 +216,21 @@ ci-unit-%:
 print-checks:
 	@echo $(CI_CHECKS)
 
+# Coverage follows every other check, with or without failures.
 ci:
-	-$(MAKE) -k $(CI_ORDER)
+	-COVERAGE=1 $(MAKE) -k $(filter-out coverage,$(CI_ORDER))
+	-COVERAGE=1 $(MAKE) coverage
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every unit test and top-level run of CI must have left its data file, except
+# a known failure, which may stop before writing it.
+KNOWN_FAILURES := $(shell awk '!/^\#/ { print $$1 }' dv/tests/known_failures.txt 2> /dev/null)
+COVER_DATA     := $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(filter-out $(KNOWN_FAILURES),$(UNIT_CHECKS) $(TOP_RUNS))))
+
+.PHONY: coverage
+coverage:
+	@mkdir -p $(COVER_DIR) && rm -rf $(COVER_DIR)/annotate
+	python3 scripts/coverage_check.py $(COVER_DIR) dv/cover/exclusions.txt $(COVER_DATA)
+	@$(PASS)

@@ -18,7 +18,7 @@ TOP_SIM_OPT_slices3 := -O0
 
 
 TOP_SOURCES := $(filter-out +%,$(shell cat $(RTL_F) $(wildcard $(CHECKERS_F)) $(TOP_TB_F) 2>/dev/null)) $(TOP_TB_F) $(RTL_F) \
-               $(wildcard dv/tb/*.svh) sw/sst_regs.h
+               $(wildcard dv/tb/*.svh) sw/sst_regs.h $(if $(COVERAGE),$(COVER_F) $(COVER_SV) dv/cover/coverage.vlt)
 TOP_FILES_F := -f $(RTL_F) $(addprefix -f ,$(wildcard $(CHECKERS_F))) -f $(TOP_TB_F)
 
 # one check per test and build, named top-<build>-<test>; the test's seed
@@ -38,22 +38,31 @@ TOP_LONG       := regs_log_saturation ring_bound_all_cores measure_walk_reads re
 TOP_RUNS_FIRST := $(foreach test,$(TOP_LONG),$(filter top-%-$(test),$(TOP_RUNS)))
 top_runs_of     = $(filter top-$(1)-%,$(TOP_RUNS_FIRST) $(filter-out $(TOP_RUNS_FIRST),$(TOP_RUNS)))
 
-.PHONY: top-tests
+.PHONY: top-tests FORCE
+
+FORCE:
 
 # -----------------------------------------------------------------------------
 # Builds and runs
 # -----------------------------------------------------------------------------
+# A build is made again when COVERAGE changes, which the flag file records.
 define TOP_BUILD_RULES
-$(BUILD)/top-$(1)/sim: $(TOP_SOURCES)
+$(BUILD)/top-$(1)/coverage.flag: FORCE
+	@mkdir -p $(BUILD)/top-$(1)
+	@echo "$(COVERAGE)" | cmp -s - $$@ || echo "$(COVERAGE)" > $$@
+
+$(BUILD)/top-$(1)/sim: $(TOP_SOURCES) $(BUILD)/top-$(1)/coverage.flag
 	@mkdir -p $(BUILD)/top-$(1)
 	+{ $(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
-	  --top-module tb_top -o sim \
+	  $(call cover_build,,-f $(COVER_F)) --top-module tb_top -o sim \
 	  && $$(call sim_make,$(BUILD)/top-$(1),tb_top,$(or $(TOP_SIM_OPT_$(1)),$(TOP_SIM_OPT)),-j$(TOP_JOBS)); } \
 	  > $(BUILD)/top-$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
 
 top-$(1)-%: $(BUILD)/top-$(1)/sim
-	@rm -f $(BUILD)/pass/$$@$(top_mark)
-	@$(BUILD)/top-$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(call top_seed,$$*) +TEST=$$* +SEED=$$(call top_seed,$$*) > $(BUILD)/top-$(1)/$$*$(top_mark).log 2>&1; \
+	@rm -f $(BUILD)/pass/$$@$(top_mark) $(COVER_DIR)/$$@$(top_mark).dat
+	@mkdir -p $(COVER_DIR)
+	@$(BUILD)/top-$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(call top_seed,$$*) +TEST=$$* +SEED=$$(call top_seed,$$*) \
+	  $$(call cover_run,$$@$(top_mark)) > $(BUILD)/top-$(1)/$$*$(top_mark).log 2>&1; \
 	  status=$$$$?; grep -E "^(ERROR|MEASURE|RESULT|STATS)" $(BUILD)/top-$(1)/$$*$(top_mark).log | head -40 | sed 's/^/[$$@$(top_mark)] /'; \
 	  test $$$$status -eq 0 && grep -q "RESULT: PASS $$*" $(BUILD)/top-$(1)/$$*$(top_mark).log
 	@$$(PASS)$(top_mark)

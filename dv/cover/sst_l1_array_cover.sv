@@ -1,0 +1,78 @@
+// =============================================================================
+// sst_l1_array_cover.sv : L1 entry array cover points
+// =============================================================================
+
+module sst_l1_array_cover
+  import sst_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        fill_valid,
+    // only the page size is covered
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_leaf_t                   fill_leaf,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        fill_fenced,
+    input logic                        inval_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_fence_t                  inval,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [L1_ENTRIES-1:0] valid_q,
+    input logic                        virt_q     [L1_ENTRIES],
+    input logic       [    VMID_W-1:0] vmid_q     [L1_ENTRIES],
+    input logic       [    ASID_W-1:0] asid_q     [L1_ENTRIES],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_perm_t                   s1_perm_q  [L1_ENTRIES],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [L1_ENTRIES-1:0] inval_hit
+);
+
+  // ---------------------------------------------------------------------------
+  // Page size of each fill
+  // ---------------------------------------------------------------------------
+  logic fill_written;
+
+  assign fill_written = fill_valid && !fill_fenced;
+
+  c_fill_4k : cover property (@(posedge clk) disable iff (!rst_n)
+
+    fill_written && fill_leaf.level == LEVEL_4K);
+  c_fill_2m : cover property (@(posedge clk) disable iff (!rst_n)
+    fill_written && fill_leaf.level == LEVEL_2M);
+  c_fill_1g : cover property (@(posedge clk) disable iff (!rst_n)
+    fill_written && fill_leaf.level == LEVEL_1G);
+  c_fill_512g : cover property (@(posedge clk) disable iff (!rst_n)
+    fill_written && fill_leaf.level == LEVEL_512G);
+
+  // ---------------------------------------------------------------------------
+  // Global entry kept by an ASID fence
+  // ---------------------------------------------------------------------------
+  logic [L1_ENTRIES-1:0] global_kept;
+
+  always_comb begin
+    for (int entry = 0; entry < L1_ENTRIES; entry++) begin
+      global_kept[entry] = valid_q[entry] && s1_perm_q[entry].g && !inval_hit[entry] &&
+          asid_q[entry] == inval.asid && virt_q[entry] == inval.virt && (!inval.virt || vmid_q[entry] == inval.vmid);
+    end
+  end
+
+  c_global_kept_by_asid_fence : cover property (@(posedge clk) disable iff (!rst_n)
+    inval_valid && inval.kind == FENCE_VS_ASID && (|global_kept));
+
+endmodule
+
+bind sst_l1_array sst_l1_array_cover u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fill_valid (fill_valid),
+    .fill_leaf  (fill_leaf),
+    .fill_fenced(fill_fenced),
+    .inval_valid(inval_valid),
+    .inval      (inval),
+    .valid_q    (valid_q),
+    .virt_q     (virt_q),
+    .vmid_q     (vmid_q),
+    .asid_q     (asid_q),
+    .s1_perm_q  (s1_perm_q),
+    .inval_hit  (inval_hit)
+);

@@ -1,0 +1,91 @@
+// =============================================================================
+// sst_walker_pool_cover.sv : walker pool cover points
+// =============================================================================
+
+module sst_walker_pool_cover
+  import sst_pkg::*;
+  import sst_walk_pkg::*;
+#(
+    parameter int unsigned N_SLICES  = 4,
+    parameter int unsigned N_WALKERS = 8
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ring_pool_msg_valid,
+    // only the fence type, the read data and the rewalk flag are covered
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sst_inval_msg_t                  ring_pool_msg,
+    input sst_mem_rd_rsp_t                 axi_pool_rd,
+    input sst_walk_rsp_t                   pool_slice_rsp,
+    input sst_walk_ctx_t   [N_WALKERS-1:0] ctx_walk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [N_WALKERS-1:0] ctx_rd,
+    input logic            [N_WALKERS-1:0] ctx_mark_held,
+    input logic            [ N_SLICES-1:0] pool_slice_rsp_valid
+);
+
+  sst_fence_kind_e kind;
+
+  assign kind = ring_pool_msg.fence.kind;
+
+  // ---------------------------------------------------------------------------
+  // Fence types at the walker-pool node
+  // ---------------------------------------------------------------------------
+  c_fence_vs_va_asid : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_VS_VA_ASID);
+  c_fence_vs_asid : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_VS_ASID);
+  c_fence_vs_va : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_VS_VA);
+  c_fence_vs_all : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_VS_ALL);
+  c_fence_g_gpa : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_G_GPA);
+  c_fence_g_vmid : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_G_VMID);
+  c_fence_g_all : cover property (@(posedge clk) disable iff (!rst_n)
+    ring_pool_msg_valid && kind == FENCE_G_ALL);
+
+  // ---------------------------------------------------------------------------
+  // Mark in the cycle of the last PTE
+  // ---------------------------------------------------------------------------
+  // The leaf PTE is the last one when it ends the only stage, or the G stage
+  // of the final guest-physical address.
+  logic [N_WALKERS-1:0] last_pte;
+
+  always_comb begin
+    for (int walker = 0; walker < N_WALKERS; walker++) begin
+      logic nested;
+      nested = ctx_walk[walker].req.ctx.virt && ctx_walk[walker].req.ctx.g_mode != MODE_BARE;
+      last_pte[walker] = sst_pte_leaf(axi_pool_rd.rdata) &&
+          ((ctx_walk[walker].step == STEP_G_PTE && ctx_walk[walker].g_goal == GOAL_LEAF) ||
+           (ctx_walk[walker].step == STEP_S1_PTE && !nested));
+    end
+  end
+
+  c_mark_at_last_pte : cover property (@(posedge clk) disable iff (!rst_n)
+    |(ctx_rd & ctx_mark_held & last_pte));
+
+  // ---------------------------------------------------------------------------
+  // A/D retry limit
+  // ---------------------------------------------------------------------------
+  c_ad_retry_limit : cover property (@(posedge clk) disable iff (!rst_n)
+    (|pool_slice_rsp_valid) && pool_slice_rsp.rewalk);
+
+endmodule
+
+bind sst_walker_pool sst_walker_pool_cover #(
+    .N_SLICES (N_SLICES),
+    .N_WALKERS(N_WALKERS)
+) u_cover (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ring_pool_msg_valid (ring_pool_msg_valid),
+    .ring_pool_msg       (ring_pool_msg),
+    .axi_pool_rd         (axi_pool_rd),
+    .pool_slice_rsp      (pool_slice_rsp),
+    .ctx_walk            (ctx_walk),
+    .ctx_rd              (ctx_rd),
+    .ctx_mark_held       (ctx_mark_held),
+    .pool_slice_rsp_valid(pool_slice_rsp_valid)
+);
