@@ -126,6 +126,12 @@ for unit in units + ["all"]:
     print(f"{unit:10} {line_hit:>7} / {len(line_counts):<5} {percent(line_hit, len(line_counts)):6.1f}   "
           f"{branch_hit:>7} / {len(branch_counts):<5} {percent(branch_hit, len(branch_counts)):6.1f}")
 
+with open(os.path.join(out_dir, "uncovered.txt"), "w") as listing:
+    for path, number in sorted(key for key, count in lines.items() if not count):
+        listing.write(f"line   {path}:{number}\n")
+    for path, number, _, comment in sorted(key for key, count in branches.items() if not count):
+        listing.write(f"branch {path}:{number} {comment}\n")
+
 line_rate = percent(sum(1 for count in lines.values() if count), len(lines))
 branch_rate = percent(sum(1 for count in branches.values() if count), len(branches))
 if line_rate < LINE_GOAL:

@@ -1,0 +1,144 @@
+=================================
+Seedsnipe-TLB verification plan
+=================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Testbenches
+===========
+
+The block is verified by unit testbenches for the hardest units and by one
+top-level testbench. Both are written from the interface specification and
+check every response against the transaction-level reference model in
+``dv/ref``. Bound checker modules in ``rtl`` hold the concurrent assertions of
+every handshake, FIFO and invariant, and they are on in every simulation. The
+top-level tests are listed in ``dv/tests/cases/top_tests.txt`` with their seed
+and the builds they run on.
+
+``make ci`` runs lint, elaboration, every unit test, every listed top-level
+run, the formal checks and the mutant rows, and then ``make coverage``.
+
+Coverage measurement
+====================
+
+Every unit testbench and top-level build made by ``make ci`` is a coverage
+build, and every run writes its own data file. ``make coverage`` merges the
+files with ``verilator_coverage`` and checks the figures below. Line and branch
+points are placed in the shipped RTL only, which is every file under ``rtl``
+except the bound checkers. The testbenches, the reference model, the checkers
+and the cover modules of ``dv/cover`` are left uninstrumented
+(``dv/cover/coverage.vlt``).
+
+The sign-off goals are listed below. ``make coverage`` fails when any of them
+is missed.
+
+==============================  ============================================
+Measure                         Goal
+==============================  ============================================
+Lines of the shipped RTL        at least 90 %
+Branches of the shipped RTL     at least 90 %
+Cover points of section 3       every point hit at least once
+Data files                      one from every unit test and top-level run
+==============================  ============================================
+
+A point is counted once for its source line, whatever the instance or build
+parameters, and is hit when any instance in any run hit it. A line counts as
+hit when a block or branch body that spans it was entered. A data file that is
+missing fails the check, except that of a test listed as a known failure,
+which may stop before writing it. An unparsed line of the merged data file or a
+cover property that is in no build also fails it.
+
+Every exclusion is a row of ``dv/cover/exclusions.txt``, which gives the file,
+the exact text of the excluded line and the reason. The text must name exactly
+one line, so a row whose line has changed fails the check. A
+``verilator coverage_off`` pragma in the RTL needs a row of its own. The merged
+data, an lcov file and annotated sources are left in ``build/coverage``.
+
+Features and cover points
+=========================
+
+The features and corner cases of the requirements are listed below with the
+tests that exercise them and the cover points that show they happened. Cover
+points are ``cover property`` statements in the modules of ``dv/cover``, which
+are bound into the RTL unit named before the point. Top-level tests are given
+by name, and the builds they run on are those of the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Every fence type at an L1 pair node
+     - ``fence_shootdown``, ``os_host``, ``os_nested``, ``ring_gpa_fence``,
+       ``ring_global_asid_fence``
+     - ``sst_l1_tlb``: ``c_fence_vs_va_asid``, ``c_fence_vs_asid``,
+       ``c_fence_vs_va``, ``c_fence_vs_all``, ``c_fence_g_gpa``,
+       ``c_fence_g_vmid``, ``c_fence_g_all``
+   * - Every fence type at a slice node
+     - as above, ``unit-l2``
+     - ``sst_l2_slice``: the same seven points
+   * - Every fence type at the walker-pool node
+     - as above, ``unit-walker``
+     - ``sst_walker_pool``: the same seven points
+   * - An invalidation arrives in the cycle a walk's last PTE returns
+     - ``ring_fence_at_last_pte``
+     - ``sst_walker_pool``: ``c_mark_at_last_pte``
+   * - Every core misses the same page in the same cycle
+     - ``same_page_all_cores``
+     - ``sst_xbar``: ``c_all_cores_one_page``
+   * - Guest-page fault on the implicit G-stage read of a VS-stage walk
+     - ``guest_implicit_fault``, ``guest_implicit_fault_ptp``
+     - ``sst_walk_step``: ``c_implicit_read_guest_fault``
+   * - Superpage with a misaligned PPN, first stage and G stage
+     - ``superpage_misaligned``
+     - ``sst_walk_step``: ``c_misaligned_vs_superpage``,
+       ``c_misaligned_g_superpage``
+   * - A global entry survives an ASID fence
+     - ``ring_global_asid_fence``
+     - ``sst_l1_array``: ``c_global_kept_by_asid_fence``
+   * - An A/D exclusive fails up to the retry limit
+     - ``ad_competitor``
+     - ``sst_walker_pool``: ``c_ad_retry_limit``,
+       ``sst_regs``: ``c_log_ad_retry``
+   * - Every page size in the L1
+     - ``single_stage``, ``nested``
+     - ``sst_l1_array``: ``c_fill_4k``, ``c_fill_2m``, ``c_fill_1g``,
+       ``c_fill_512g``
+   * - The L2 4 KiB array and every superpage bank
+     - ``single_stage``, ``nested``, ``unit-l2``
+     - ``sst_l2_slice``: ``c_fill_4k``, ``c_fill_2m``, ``c_fill_1g``,
+       ``c_fill_512g``
+   * - Every level of the non-leaf walk caches and every G-stage leaf size in
+       the guest page-table page cache
+     - ``nested``, ``measure_walk_reads``, ``unit-walker``,
+       ``unit-walk_cache``
+     - ``sst_walk_cache``: ``c_vs_level_0`` to ``c_vs_level_2``,
+       ``c_g_level_0`` to ``c_g_level_2``, ``c_ptp_4k``, ``c_ptp_2m``,
+       ``c_ptp_1g``, ``c_ptp_512g``
+   * - An MSHR merges misses from several L1s
+     - ``same_page_all_cores``
+     - ``sst_l2_slice``: ``c_mshr_merge_l1s``
+   * - An L1 miss entry merges several requests
+     - ``merged_permissions``
+     - ``sst_l1_tlb``: ``c_merged_completion``
+   * - The ring holds four messages
+     - ``ring_bound_all_cores``, ``ring_admission_order``, ``unit-ring``
+     - ``sst_shootdown_ring``: ``c_ring_full``
+   * - A marked walk returns dropped while its read is outstanding, and the
+       read drains
+     - ``ring_axi_stall_fence``
+     - not yet written
+   * - Every fault-log cause
+     - ``regs_fault_log``, ``axi_errors``, ``ad_competitor``
+     - ``sst_regs``: ``c_log_page``, ``c_log_guest_page``,
+       ``c_log_access``, ``c_log_ad_retry``
+
+The non-leaf caches hold the level of the table that an entry names, which is
+2, 1 or 0, and the guest page-table page cache holds the size of the G-stage
+leaf.
