@@ -49,13 +49,21 @@ sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do te
 # branch points are placed in the shipped RTL only, and the bound cover modules
 # of dv/cover join every build that holds their unit. Each run writes its own
 # data file for make coverage.
-COVERAGE    ?=
-COVER_F     := dv/cover/cover.f
-COVER_DIR    = $(BUILD)/coverage
-COVER_FLAGS := --coverage-line --coverage-user dv/cover/coverage.vlt
-COVER_SV    := $(shell cat $(COVER_F) 2> /dev/null)
-cover_build  = $(if $(COVERAGE),$(COVER_FLAGS) $(2))
-cover_run    = $(if $(COVERAGE),+verilator+coverage+file+$(COVER_DIR)/$(1).dat)
+# Every unit bench is instrumented, and of the top-level builds only default,
+# which holds every unit at full size and runs half of the top-level tests.
+# Instrumenting the default build took 2,337 CPU s to build against 1,735
+# plain, and its runs took no measurable extra time, so the other three
+# builds stay plain to keep CI inside its CPU budget. Lines reached only with
+# their parameters are listed in the exclusions.
+COVERAGE         ?=
+COVER_TOP_BUILDS := default
+COVER_F          := dv/cover/cover.f
+COVER_DIR         = $(BUILD)/coverage
+COVER_FLAGS      := --coverage-line --coverage-user dv/cover/coverage.vlt
+COVER_SV         := $(shell cat $(COVER_F) 2> /dev/null)
+covered           = $(and $(COVERAGE),$(if $(1),$(filter $(1),$(COVER_TOP_BUILDS)),unit))
+cover_build       = $(if $(call covered,$(1)),$(COVER_FLAGS) $(2))
+cover_run         = $(if $(call covered,$(2)),+verilator+coverage+file+$(COVER_DIR)/$(1).dat)
 unit_covers  = $(foreach file,$(COVER_SV),$(if $(filter %/$(subst _cover.sv,.sv,$(notdir $(file))),$(shell cat dv/unit/$(1)/tb.f)),$(file)))
 
 # C++ object cache, shared by every build below BUILD and by the mutant
@@ -225,10 +233,11 @@ ci:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Every unit test and top-level run of CI must have left its data file, except
-# a known failure, which may stop before writing it.
+# Every unit test and instrumented top-level run must have left its data file,
+# except a known failure, which may stop before writing it.
 KNOWN_FAILURES := $(shell awk '!/^\#/ { print $$1 }' dv/tests/known_failures.txt 2> /dev/null)
-COVER_DATA     := $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(filter-out $(KNOWN_FAILURES),$(UNIT_CHECKS) $(TOP_RUNS))))
+COVER_RUNS     := $(UNIT_CHECKS) $(filter $(foreach build,$(COVER_TOP_BUILDS),top-$(build)-%),$(TOP_RUNS))
+COVER_DATA     := $(addprefix $(COVER_DIR)/,$(addsuffix .dat,$(filter-out $(KNOWN_FAILURES),$(COVER_RUNS))))
 
 .PHONY: coverage
 coverage:

@@ -46,8 +46,11 @@ Data files                      one from every unit test and top-level run
 ==============================  ============================================
 
 A point is counted once for its source line, whatever the instance or build
-parameters, and is hit when any instance in any run hit it. A line counts as
-hit when a block or branch body that spans it was entered. A data file that is
+parameters, and is hit when any instance in any run hit it. Verilator places
+line points in procedural blocks and branch points on every ``if``, ``case``
+item and conditional operator in them, so continuous assignments carry no
+point. A line counts as hit when a block or branch body that spans it was
+entered, and a branch when its arm was taken. A data file that is
 missing fails the check, except that of a test listed as a known failure,
 which may stop before writing it. An unparsed line of the merged data file or a
 cover property that is in no build also fails it.

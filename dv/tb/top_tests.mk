@@ -45,16 +45,17 @@ FORCE:
 # -----------------------------------------------------------------------------
 # Builds and runs
 # -----------------------------------------------------------------------------
-# A build is made again when COVERAGE changes, which the flag file records.
+# A build is made again when its instrumentation changes, which the flag file
+# records.
 define TOP_BUILD_RULES
 $(BUILD)/top-$(1)/coverage.flag: FORCE
 	@mkdir -p $(BUILD)/top-$(1)
-	@echo "$(COVERAGE)" | cmp -s - $$@ || echo "$(COVERAGE)" > $$@
+	@echo "$(call covered,$(1))" | cmp -s - $$@ || echo "$(call covered,$(1))" > $$@
 
 $(BUILD)/top-$(1)/sim: $(TOP_SOURCES) $(BUILD)/top-$(1)/coverage.flag
 	@mkdir -p $(BUILD)/top-$(1)
 	+{ $(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
-	  $(call cover_build,,-f $(COVER_F)) --top-module tb_top -o sim \
+	  $(call cover_build,$(1),-f $(COVER_F)) --top-module tb_top -o sim \
 	  && $$(call sim_make,$(BUILD)/top-$(1),tb_top,$(or $(TOP_SIM_OPT_$(1)),$(TOP_SIM_OPT)),-j$(TOP_JOBS)); } \
 	  > $(BUILD)/top-$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
 
@@ -62,7 +63,7 @@ top-$(1)-%: $(BUILD)/top-$(1)/sim
 	@rm -f $(BUILD)/pass/$$@$(top_mark) $(COVER_DIR)/$$@$(top_mark).dat
 	@mkdir -p $(COVER_DIR)
 	@$(BUILD)/top-$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(call top_seed,$$*) +TEST=$$* +SEED=$$(call top_seed,$$*) \
-	  $$(call cover_run,$$@$(top_mark)) > $(BUILD)/top-$(1)/$$*$(top_mark).log 2>&1; \
+	  $$(call cover_run,$$@$(top_mark),$(1)) > $(BUILD)/top-$(1)/$$*$(top_mark).log 2>&1; \
 	  status=$$$$?; grep -E "^(ERROR|MEASURE|RESULT|STATS)" $(BUILD)/top-$(1)/$$*$(top_mark).log | head -40 | sed 's/^/[$$@$(top_mark)] /'; \
 	  test $$$$status -eq 0 && grep -q "RESULT: PASS $$*" $(BUILD)/top-$(1)/$$*$(top_mark).log
 	@$$(PASS)$(top_mark)
