@@ -25,8 +25,10 @@ run, the formal checks and the mutant rows, and then ``make coverage``.
 Coverage measurement
 ====================
 
-Every unit testbench and top-level build made by ``make ci`` is a coverage
-build, and every run writes its own data file. ``make coverage`` merges the
+Every unit testbench and the default top-level build made by ``make ci`` are
+coverage builds, and each of their runs writes its own data file. The small,
+slices3 and odd builds are left plain to keep CI within its CPU budget, so
+code that only their parameters reach is listed in the exclusions. ``make coverage`` merges the
 files with ``verilator_coverage`` and checks the figures below. Line and branch
 points are placed in the shipped RTL only, which is every file under ``rtl``
 except the bound checkers. The testbenches, the reference model, the checkers
@@ -42,7 +44,7 @@ Measure                         Goal
 Lines of the shipped RTL        at least 90 %
 Branches of the shipped RTL     at least 90 %
 Cover points of section 3       every point hit at least once
-Data files                      one from every unit test and top-level run
+Data files                      one from every unit test and default run
 ==============================  ============================================
 
 A point is counted once for its source line, whatever the instance or build
@@ -56,8 +58,10 @@ which may stop before writing it. An unparsed line of the merged data file or a
 cover property that is in no build also fails it.
 
 Every exclusion is a row of ``dv/cover/exclusions.txt``, which gives the file,
-the exact text of the excluded line and the reason. The text must name exactly
-one line, so a row whose line has changed fails the check. A
+the exact text of the first excluded line, the number of lines and the reason.
+The text must name exactly one line, so a row whose line has changed fails the
+check. The points placed on excluded lines are dropped, together with every
+line that only those points span. A
 ``verilator coverage_off`` pragma in the RTL needs a row of its own. The merged
 data, an lcov file and annotated sources are left in ``build/coverage``.
 

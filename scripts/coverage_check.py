@@ -35,8 +35,10 @@ subprocess.run(["verilator_coverage", "--annotate", os.path.join(out_dir, "annot
 # -----------------------------------------------------------------------------
 # Exclusions
 # -----------------------------------------------------------------------------
-# Each row is a file, the exact text of one of its lines, and the reason. The
-# text must name exactly one line, so a stale row fails.
+# Each row is a file, the exact text of the first excluded line, the number of
+# lines and the reason. The text must name exactly one line, so a stale row
+# fails. Every point placed on an excluded line is dropped, and with it every
+# line that only such points span.
 excluded = set()
 exclusion_text = set()
 with open(exclusions_path) as table:
@@ -44,15 +46,15 @@ with open(exclusions_path) as table:
         if row.startswith("#") or not row.strip():
             continue
         fields = row.rstrip("\n").split("\t")
-        if len(fields) != 3 or not fields[2].strip():
-            errors.append(f"{exclusions_path}:{number}: expected file, line text and reason")
+        if len(fields) != 4 or not fields[2].isdigit() or not fields[3].strip():
+            errors.append(f"{exclusions_path}:{number}: expected file, line text, line count and reason")
             continue
-        path, text, _ = fields
+        path, text, count, _ = fields
         lines = [n for n, line in enumerate(open(path), 1) if line.strip() == text.strip()] if os.path.isfile(path) else []
         if len(lines) != 1:
             errors.append(f"{exclusions_path}:{number}: '{text}' found {len(lines)} times in {path}")
             continue
-        excluded.add((path, lines[0]))
+        excluded.update((path, lines[0] + offset) for offset in range(int(count)))
         exclusion_text.add((path, text.strip()))
 
 for path in sorted(glob.glob("rtl/**/*.sv", recursive=True)):
@@ -96,7 +98,7 @@ branches = {}
 covers = {}
 for (kind, path, line, column, comment, spans), count in points.items():
     # a line is one that some block or branch body spans
-    if kind in ("line", "branch") and shipped(path):
+    if kind in ("line", "branch") and shipped(path) and (path, line) not in excluded:
         for span in filter(None, spans.split(",")):
             low, _, high = span.partition("-")
             for number in range(int(low), int(high or low) + 1):
