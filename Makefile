@@ -161,6 +161,8 @@ TOP_CHECKS :=
 -include model/model.mk
 -include syn/synth.mk
 -include dv/spike.mk
+-include dv/formal/formal.mk
+-include syn/pnr.mk
 
 test: $(UNIT_CHECKS) $(TOP_CHECKS)
 
