@@ -137,10 +137,10 @@ by name, and the builds they run on are those of the test list.
    * - The ring holds four messages
      - ``ring_bound_all_cores``, ``ring_admission_order``, ``unit-ring``
      - ``sst_shootdown_ring``: ``c_ring_full``
-   * - A marked walk returns dropped while its read is outstanding, and the
-       read drains
-     - ``ring_axi_stall_fence``
-     - not yet written
+   * - A marked walk returns dropped while its read is outstanding, the read
+       drains, and the context takes a walk on its other ID meanwhile
+     - ``ring_axi_stall_fence``, ``unit-walker``
+     - ``sst_walker_pool``: ``c_read_drained``, ``c_walk_beside_drain``
    * - Every fault-log cause
      - ``regs_fault_log``, ``axi_errors``, ``ad_competitor``
      - ``sst_regs``: ``c_log_page``, ``c_log_guest_page``,

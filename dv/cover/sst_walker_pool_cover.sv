@@ -9,19 +9,21 @@ module sst_walker_pool_cover
     parameter int unsigned N_SLICES  = 4,
     parameter int unsigned N_WALKERS = 8
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            ring_pool_msg_valid,
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 ring_pool_msg_valid,
     // only the fence type, the read data and the rewalk flag are covered
     /* verilator lint_off UNUSEDSIGNAL */
-    input sst_inval_msg_t                  ring_pool_msg,
-    input sst_mem_rd_rsp_t                 axi_pool_rd,
-    input sst_walk_rsp_t                   pool_slice_rsp,
-    input sst_walk_ctx_t   [N_WALKERS-1:0] ctx_walk,
+    input sst_inval_msg_t                       ring_pool_msg,
+    input sst_mem_rd_rsp_t                      axi_pool_rd,
+    input sst_walk_rsp_t                        pool_slice_rsp,
+    input sst_walk_ctx_t   [N_WALKERS-1:0]      ctx_walk,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            [N_WALKERS-1:0] ctx_rd,
-    input logic            [N_WALKERS-1:0] ctx_mark_held,
-    input logic            [ N_SLICES-1:0] pool_slice_rsp_valid
+    input logic            [N_WALKERS-1:0]      ctx_rd,
+    input logic            [N_WALKERS-1:0]      ctx_mark_held,
+    input logic            [N_WALKERS-1:0]      ctx_alloc,
+    input logic            [N_WALKERS-1:0][1:0] ctx_draining,
+    input logic            [ N_SLICES-1:0]      pool_slice_rsp_valid
 );
 
   sst_fence_kind_e kind;
@@ -50,14 +52,17 @@ module sst_walker_pool_cover
   // Mark in the cycle of the last PTE
   // ---------------------------------------------------------------------------
   // The leaf PTE is the last one when it ends the only stage, or the G stage
-  // of the final guest-physical address.
+  // of the final guest-physical address. A read to a draining bank belongs to
+  // an earlier walk.
   logic [N_WALKERS-1:0] last_pte;
+  logic [N_WALKERS-1:0] read_drained;
 
   always_comb begin
     for (int walker = 0; walker < N_WALKERS; walker++) begin
       logic nested;
       nested = ctx_walk[walker].req.ctx.virt && ctx_walk[walker].req.ctx.g_mode != MODE_BARE;
-      last_pte[walker] = sst_pte_leaf(axi_pool_rd.rdata) &&
+      read_drained[walker] = ctx_rd[walker] && ctx_draining[walker][axi_pool_rd.bank];
+      last_pte[walker] = !read_drained[walker] && sst_pte_leaf(axi_pool_rd.rdata) &&
           ((ctx_walk[walker].step == STEP_G_PTE && ctx_walk[walker].g_goal == GOAL_LEAF) ||
            (ctx_walk[walker].step == STEP_S1_PTE && !nested));
     end
@@ -65,6 +70,25 @@ module sst_walker_pool_cover
 
   c_mark_at_last_pte : cover property (@(posedge clk) disable iff (!rst_n)
     |(ctx_rd & ctx_mark_held & last_pte));
+
+  // ---------------------------------------------------------------------------
+  // Drained reads
+  // ---------------------------------------------------------------------------
+  // A walk marked while its read was outstanding returned dropped, and the
+  // read now returns to its draining bank and is discarded. A context can also
+  // take a new walk on its other bank while one bank drains.
+  logic [N_WALKERS-1:0] alloc_beside_drain;
+
+  always_comb begin
+    for (int walker = 0; walker < N_WALKERS; walker++) begin
+      alloc_beside_drain[walker] = ctx_alloc[walker] && (|ctx_draining[walker]);
+    end
+  end
+
+  c_read_drained : cover property (@(posedge clk) disable iff (!rst_n)
+    |read_drained);
+  c_walk_beside_drain : cover property (@(posedge clk) disable iff (!rst_n)
+    |alloc_beside_drain);
 
   // ---------------------------------------------------------------------------
   // A/D retry limit
@@ -87,5 +111,7 @@ bind sst_walker_pool sst_walker_pool_cover #(
     .ctx_walk            (ctx_walk),
     .ctx_rd              (ctx_rd),
     .ctx_mark_held       (ctx_mark_held),
+    .ctx_alloc           (ctx_alloc),
+    .ctx_draining        (ctx_draining),
     .pool_slice_rsp_valid(pool_slice_rsp_valid)
 );
