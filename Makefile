@@ -53,8 +53,8 @@ sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do te
 # which holds every unit at full size and runs half of the top-level tests.
 # Instrumenting the default build took 2,337 CPU s to build against 1,735
 # plain, and its runs took no measurable extra time, so the other three
-# builds stay plain to keep CI inside its CPU budget. Lines reached only with
-# their parameters are listed in the exclusions.
+# builds stay plain to keep CI inside its CPU budget. Code that only their
+# parameters reach must be hit by a unit bench or excluded with its reason.
 COVERAGE         ?=
 COVER_TOP_BUILDS := default
 COVER_F          := dv/cover/cover.f
@@ -64,7 +64,7 @@ COVER_SV         := $(shell cat $(COVER_F) 2> /dev/null)
 covered           = $(and $(COVERAGE),$(if $(1),$(filter $(1),$(COVER_TOP_BUILDS)),unit))
 cover_build       = $(if $(call covered,$(1)),$(COVER_FLAGS) $(2))
 cover_run         = $(if $(call covered,$(2)),+verilator+coverage+file+$(COVER_DIR)/$(1).dat)
-unit_covers  = $(foreach file,$(COVER_SV),$(if $(filter %/$(subst _cover.sv,.sv,$(notdir $(file))),$(shell cat dv/unit/$(1)/tb.f)),$(file)))
+unit_covers       = $(foreach file,$(COVER_SV),$(if $(filter %/$(subst _cover.sv,.sv,$(notdir $(file))),$(shell cat dv/unit/$(1)/tb.f)),$(file)))
 
 # C++ object cache, shared by every build below BUILD and by the mutant
 # copies, whose objects differ from the product's in a few files only
@@ -198,7 +198,6 @@ mutant-%:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-FORMAL_CHECKS ?=
 CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL_CHECKS) $(MUTANT_CHECKS) coverage
 
 # CI runs each top-level build and each unit test as one goal, whose recipe
