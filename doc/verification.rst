@@ -27,14 +27,13 @@ Coverage measurement
 
 Every unit testbench and the default top-level build made by ``make ci`` are
 coverage builds, and each of their runs writes its own data file. The small,
-slices3 and odd builds are left plain to keep CI within its CPU budget, so
-code that only their parameters reach must be hit by a unit testbench or
-excluded. ``make coverage`` merges the
-files with ``verilator_coverage`` and checks the figures below. Line and branch
-points are placed in the shipped RTL only, which is every file under ``rtl``
-except the bound checkers. The testbenches, the reference model, the checkers
-and the cover modules of ``dv/cover`` are left uninstrumented
-(``dv/cover/coverage.vlt``).
+slices3 and odd builds are left plain to keep CI within its CPU budget, so code
+that only their parameters reach must be hit by a unit testbench or excluded.
+``make coverage`` merges the files with ``verilator_coverage`` and checks the
+figures below. Line and branch points are placed in the shipped RTL only, which
+is every file under ``rtl`` except the bound checkers. The testbenches, the
+reference model, the checkers and the cover modules of ``dv/cover`` are left
+uninstrumented (``dv/cover/coverage.vlt``).
 
 The sign-off goals are listed below. ``make coverage`` fails when any of them
 is missed.
@@ -53,18 +52,19 @@ parameters, and is hit when any instance in any run hit it. Verilator places
 line points in procedural blocks and branch points on every ``if``, ``case``
 item and conditional operator in them, so continuous assignments carry no
 point. A line counts as hit when a block or branch body that spans it was
-entered, and a branch when its arm was taken. A data file that is
-missing fails the check, except that of a test listed as a known failure,
-which may stop before writing it. An unparsed line of the merged data file or a
-cover property that is in no build also fails it.
+entered, and a branch when its arm was taken. A data file that is missing fails
+the check, except that of a test listed as a known failure, which may stop
+before writing it. An unparsed line of the merged data file or a cover property
+that is in no build also fails it.
 
 Every exclusion is a row of ``dv/cover/exclusions.txt``, which gives the file,
 the exact text of the first excluded line, the number of lines and the reason.
 The text must name exactly one line, so a row whose line has changed fails the
 check. The points placed on excluded lines are dropped, together with every
-line that only those points span. A
-``verilator coverage_off`` pragma in the RTL needs a row of its own. The merged
-data, an lcov file and annotated sources are left in ``build/coverage``.
+line that only those points span. A ``verilator coverage_off`` pragma in the
+RTL needs a row of its own. The merged data, an lcov file, annotated sources and
+a list of the lines and branches never hit are left in the ``coverage`` folder
+of the build.
 
 Features and cover points
 =========================
@@ -104,7 +104,7 @@ by name, and the builds they run on are those of the test list.
      - ``guest_implicit_fault``, ``guest_implicit_fault_ptp``
      - ``sst_walk_step``: ``c_implicit_read_guest_fault``
    * - Superpage with a misaligned PPN, first stage and G stage
-     - ``superpage_misaligned``
+     - ``superpage_misaligned`` (first stage), ``unit-walker``
      - ``sst_walk_step``: ``c_misaligned_vs_superpage``,
        ``c_misaligned_g_superpage``
    * - A global entry survives an ASID fence
