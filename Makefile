@@ -198,7 +198,8 @@ mutant-%:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL_CHECKS) $(MUTANT_CHECKS) coverage
+CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL_CHECKS) $(SPIKE_CHECKS) \
+             $(MUTANT_CHECKS) coverage
 
 # CI runs each top-level build and each unit test as one goal, whose recipe
 # goes on to the checks that wait for it, the longest first. Make starts a goal
@@ -211,13 +212,16 @@ mutants_after = $(filter $(MUTANT_CHECKS),$(patsubst %:$(1),%,$(filter %:$(1),$(
 CI_UNITS     := l2 walker walk_cache regs epoch xbar $(filter-out l2 walker walk_cache regs epoch xbar,$(UNITS))
 CI_FIRST     := $(addprefix ci-top-,default slices3 odd small) elab-default elab-slices3 lint-verilator-default \
                 lint-verilator-slices3 elab-odd $(addprefix ci-unit-,$(CI_UNITS))
-CI_GROUPED   := $(TOP_RUNS) $(UNIT_CHECKS) $(foreach unit,$(UNITS),$(call mutants_after,unit-$(unit)))
+CI_GROUPED   := $(TOP_RUNS) $(UNIT_CHECKS) $(foreach unit,$(UNITS),$(call mutants_after,unit-$(unit))) $(SPIKE_CHECKS)
+
+# the Spike replay runs on the small build and starts once it is linked
+CI_AFTER_small := $(SPIKE_CHECKS)
 CI_ORDER     := $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_GROUPED),$(CI_CHECKS))
 
 # a sub-make without goals would run the default goal
 ci-top-%:
 	+$(MAKE) --no-print-directory $(BUILD)/top-$*/sim
-	$(if $(call top_runs_of,$*),+$(MAKE) --no-print-directory -k -o $(BUILD)/top-$*/sim $(call top_runs_of,$*))
+	$(if $(call top_runs_of,$*)$(CI_AFTER_$*),+$(MAKE) --no-print-directory -k -o $(BUILD)/top-$*/sim $(call top_runs_of,$*) $(CI_AFTER_$*))
 
 ci-unit-%:
 	+$(MAKE) --no-print-directory unit-$*
