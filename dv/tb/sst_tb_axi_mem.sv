@@ -62,16 +62,27 @@ module sst_tb_axi_mem
     longint                due;
     logic                  early;
     logic [AXI_DATA_W-1:0] data;
+    logic                  held;
+    logic                  force_resp;
+    logic [1:0]            resp;
+    int                    log_index;
+    longint                present;
+    longint                accept;
   } axi_addr_t;
 
   typedef struct {
-    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_DATA_W-1:0]   data;
     logic [AXI_DATA_W/8-1:0] strb;
+    longint                  present;
+    longint                  accept;
   } axi_data_t;
 
   typedef struct {
     logic [1:0] resp;
     longint     due;
+    logic       held;
+    int         log_index;
+    longint     accept;
   } axi_bresp_t;
 
   axi_addr_t  read_queue  [N_IDS][$];
@@ -84,9 +95,21 @@ module sst_tb_axi_mem
   logic                  monitor_armed [N_IDS];
   logic [AXI_ADDR_W-1:0] monitor_addr  [N_IDS];
 
-  int unsigned reads_outstanding;
+  // last read of each ID, which an exclusive write must follow
+  logic                  last_lock   [N_IDS];
+  logic                  last_exokay [N_IDS];
+  logic [AXI_ADDR_W-1:0] last_addr   [N_IDS];
+
   int unsigned writes_outstanding [N_IDS];
   longint      cycle;
+  longint      aw_since;
+  longint      w_since;
+
+  // A test names cycles by the testbench count, which the model's own count
+  // trails by the cycles before the last reset
+  function automatic longint model_cycle(longint at);
+    return at - env.cycle + cycle;
+  endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] granule(logic [AXI_ADDR_W-1:0] addr);
     return {addr[AXI_ADDR_W-1:3], 3'b000};
@@ -113,13 +136,48 @@ module sst_tb_axi_mem
 
   function automatic axi_addr_t read_entry();
     axi_addr_t entry;
-    entry.addr  = araddr;
-    entry.lock  = arlock;
-    entry.due   = due_cycle();
-    entry.early = slow_page(araddr);
-    entry.data  = env.memory_read(araddr);
+    entry.addr       = araddr;
+    entry.lock       = arlock;
+    entry.due        = due_cycle();
+    entry.early      = slow_page(araddr);
+    entry.data       = env.memory_read(araddr);
+    entry.held       = env.axi.hold_reads || (arlock && env.axi.hold_exclusive) ||
+                       env.axi.hold_pages.exists(araddr[AXI_ADDR_W-1:12]);
+    entry.force_resp = 1'b0;
+    entry.resp       = RESP_OKAY;
+    entry.log_index  = -1;
+    entry.present    = env.cycle;
+    entry.accept     = env.cycle;
     if (entry.early) entry.due += longint'(env.axi.slow_pages[araddr[AXI_ADDR_W-1:12]]);
+    if (env.axi.log_enable) begin
+      entry.log_index = env.axi.read_log.size();
+      env.axi.read_log.push_back('{id: arid, addr: araddr, lock: arlock, held: entry.held, accept: env.cycle,
+                                   returned: -1, resp: RESP_OKAY});
+    end
     return entry;
+  endfunction
+
+  function automatic int unsigned walker_accesses(int unsigned walker);
+    int unsigned count;
+    count = 0;
+    for (int id = 0; id < N_IDS; id++) begin
+      if (env.axi.walker_of(id) == walker) count += read_queue[id].size() + writes_outstanding[id];
+    end
+    return count;
+  endfunction
+
+  // Counts every access just accepted against its walker and the port
+  function automatic void count_access(logic [AXI_ID_W-1:0] id);
+    int unsigned walker;
+    int unsigned count;
+    walker = env.axi.walker_of(id);
+    if (walker >= N_WALKERS) return;
+    count = walker_accesses(walker);
+    if (count > env.axi.peak_by_walker[walker]) env.axi.peak_by_walker[walker] = count;
+    if (count > 2) env.error($sformatf("axi: walker %0d has %0d accesses outstanding, it owns two IDs", walker, count));
+    if (env.axi.reads_outstanding > env.axi.peak_reads) env.axi.peak_reads = env.axi.reads_outstanding;
+    if (env.axi.reads_outstanding > 2 * N_WALKERS)
+      env.error($sformatf("axi: %0d reads outstanding, the port has %0d IDs", env.axi.reads_outstanding, 2 * N_WALKERS));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -132,13 +190,12 @@ module sst_tb_axi_mem
       env.error($sformatf("axi: read id %0d addr %h has len %0d size %0d burst %0d cache %b prot %b qos %0d",
                           arid, araddr, arlen, arsize, arburst, arcache, arprot, arqos));
     end
-    walker = arid % 8;
+    walker = env.axi.walker_of(arid);
     if (walker >= N_WALKERS) env.error($sformatf("axi: read id %0d belongs to no walker", arid));
-    if (arlock != arid[3]) env.error($sformatf("axi: read id %0d has arlock %0b", arid, arlock));
     if (read_queue[arid].size() != 0 || writes_outstanding[arid] != 0) begin
-      env.error($sformatf("axi: second access outstanding on id %0d", arid));
+      env.error($sformatf("axi: id %0d reused while its access from cycle %0d is outstanding", arid,
+                          env.axi.id_since[arid]));
     end
-    if (reads_outstanding >= 16) env.error("axi: more than 16 reads outstanding");
   endfunction
 
   function automatic void check_write_request();
@@ -147,11 +204,18 @@ module sst_tb_axi_mem
       env.error($sformatf("axi: write id %0d addr %h has len %0d size %0d burst %0d cache %b prot %b qos %0d",
                           awid, awaddr, awlen, awsize, awburst, awcache, awprot, awqos));
     end
-    if (!awlock || !awid[3] || (awid % 8) >= N_WALKERS) begin
+    if (!awlock || env.axi.walker_of(awid) >= N_WALKERS) begin
       env.error($sformatf("axi: write id %0d lock %0b is not an exclusive walker write", awid, awlock));
     end
     if (writes_outstanding[awid] != 0 || read_queue[awid].size() != 0) begin
-      env.error($sformatf("axi: second access outstanding on id %0d", awid));
+      env.error($sformatf("axi: id %0d reused while its access from cycle %0d is outstanding", awid,
+                          env.axi.id_since[awid]));
+    end
+
+    // The exclusive pair shares one ID, with nothing else between
+    if (!last_lock[awid] || !last_exokay[awid] || granule(last_addr[awid]) != granule(awaddr)) begin
+      env.error($sformatf("axi: write id %0d addr %h does not follow an EXOKAY exclusive read of it on that id", awid,
+                          awaddr));
     end
   endfunction
 
@@ -196,13 +260,26 @@ module sst_tb_axi_mem
         b_queue[id].delete();
         monitor_armed[id]      = 1'b0;
         writes_outstanding[id] = 0;
+        last_lock[id]          = 1'b0;
+        last_exokay[id]        = 1'b0;
+        last_addr[id]          = '0;
       end
       aw_queue.delete();
       aw_id_queue.delete();
       w_queue.delete();
-      reads_outstanding = 0;
-      cycle             = 0;
-      if (env != null) env.axi.reads_in_flight = 0;
+      cycle    = 0;
+      aw_since = -1;
+      w_since  = -1;
+      if (env != null) begin
+        env.axi.reads_in_flight   = 0;
+        env.axi.reads_outstanding = 0;
+        env.axi.releases.delete();
+        env.axi.release_writes_at = -1;
+        foreach (env.axi.id_since[id]) begin
+          env.axi.id_since[id] = -1;
+          env.axi.id_held[id]  = 1'b0;
+        end
+      end
       arready <= 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -223,62 +300,134 @@ module sst_tb_axi_mem
       env.reuse_pending_pages();
       while (env.monitor_breaks.size() != 0) monitor_clear(env.monitor_breaks.pop_front());
 
+      // releases asked for by the test
+      while (env.axi.releases.size() != 0) begin
+        automatic sst_tb_release_t order = env.axi.releases.pop_front();
+        for (int id = 0; id < N_IDS; id++) begin
+          if (order.id >= 0 && order.id != id) continue;
+          foreach (read_queue[id][k]) begin
+            if (!read_queue[id][k].held) continue;
+            read_queue[id][k].held       = 1'b0;
+            read_queue[id][k].due        = model_cycle(order.at);
+            read_queue[id][k].force_resp = order.force_resp;
+            read_queue[id][k].resp       = order.resp;
+            env.axi.id_held[id]          = 1'b0;
+          end
+        end
+      end
+      if (env.axi.release_writes_at >= 0) begin
+        for (int id = 0; id < N_IDS; id++) begin
+          foreach (b_queue[id][k]) begin
+            if (!b_queue[id][k].held) continue;
+            b_queue[id][k].held = 1'b0;
+            b_queue[id][k].due  = model_cycle(env.axi.release_writes_at);
+          end
+        end
+        env.axi.release_writes_at = -1;
+      end
+
+      // write presentation, seen before the handshake
+      if (awvalid && aw_since < 0) aw_since = env.cycle;
+      if (wvalid && w_since < 0) w_since = env.cycle;
+
       // handshakes completed at this edge
       if (rvalid && rready) begin
-        void'(read_queue[rid].pop_front());
-        reads_outstanding--;
+        automatic axi_addr_t head = read_queue[rid].pop_front();
+        if (head.log_index >= 0 && head.log_index < env.axi.read_log.size() &&
+            env.axi.read_log[head.log_index].id == rid && env.axi.read_log[head.log_index].accept == head.accept) begin
+          env.axi.read_log[head.log_index].returned = env.cycle;
+          env.axi.read_log[head.log_index].resp     = rresp;
+        end
+        last_exokay[rid]         = (rresp == RESP_EXOKAY);
+        env.axi.reads_outstanding--;
+        env.axi.id_since[rid]    = -1;
         r_busy = 1'b0;
       end
       if (bvalid && bready) begin
-        void'(b_queue[bid].pop_front());
+        automatic axi_bresp_t head = b_queue[bid].pop_front();
+        if (head.log_index >= 0 && head.log_index < env.axi.write_log.size() &&
+            env.axi.write_log[head.log_index].id == bid && env.axi.write_log[head.log_index].aw_accept == head.accept) begin
+          env.axi.write_log[head.log_index].response = env.cycle;
+          env.axi.write_log[head.log_index].resp     = bresp;
+        end
         writes_outstanding[bid]--;
+        env.axi.id_since[bid] = -1;
+        last_lock[bid]        = 1'b0;
         b_busy = 1'b0;
       end
       if (arvalid && arready) begin
+        automatic axi_addr_t entry;
         check_read_request();
-        read_queue[arid].push_back(read_entry());
+        entry = read_entry();
+        read_queue[arid].push_back(entry);
         env.read_accepted(araddr, arlock, arid);
+        last_lock[arid]        = arlock;
+        last_addr[arid]        = araddr;
+        last_exokay[arid]      = 1'b0;
+        env.axi.id_since[arid] = env.cycle;
+        env.axi.id_held[arid]  = entry.held;
+        env.axi.id_addr[arid]  = araddr;
+        env.axi.id_lock[arid]  = arlock;
 
         // An early sample is the exclusive read, so the monitor arms now
         if (arlock && slow_page(araddr)) begin
           monitor_armed[arid] = 1'b1;
           monitor_addr[arid]  = granule(araddr);
         end
-        reads_outstanding++;
+        env.axi.reads_outstanding++;
         env.axi.reads++;
+        count_access(arid);
       end
       if (awvalid && awready) begin
         check_write_request();
         env.write_accepted(awaddr);
-        aw_queue.push_back('{addr: awaddr, lock: awlock, due: due_cycle(), early: 1'b0, data: '0});
+        aw_queue.push_back('{addr: awaddr, lock: awlock, due: due_cycle(), early: 1'b0, data: '0, held: 1'b0,
+                             force_resp: 1'b0, resp: RESP_OKAY, log_index: -1, present: aw_since,
+                             accept: env.cycle});
         aw_id_queue.push_back(awid);
         writes_outstanding[awid]++;
+        env.axi.id_since[awid] = env.cycle;
+        env.axi.id_addr[awid]  = awaddr;
         env.axi.writes++;
+        aw_since = -1;
+        count_access(awid);
       end
       if (wvalid && wready) begin
         if (!wlast) env.error("axi: wlast low on a single-beat write");
-        w_queue.push_back('{data: wdata, strb: wstrb});
+        w_queue.push_back('{data: wdata, strb: wstrb, present: w_since, accept: env.cycle});
+        w_since = -1;
       end
 
       // pair address and data in arrival order
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin
-        automatic axi_addr_t          address = aw_queue.pop_front();
-        automatic logic [AXI_ID_W-1:0] id     = aw_id_queue.pop_front();
-        automatic axi_data_t          data    = w_queue.pop_front();
-        b_queue[id].push_back('{resp: perform_write(id, address, data), due: address.due});
+        automatic axi_addr_t           address = aw_queue.pop_front();
+        automatic logic [AXI_ID_W-1:0] id      = aw_id_queue.pop_front();
+        automatic axi_data_t           data    = w_queue.pop_front();
+        automatic int                  index   = -1;
+        if (env.axi.log_enable) begin
+          index = env.axi.write_log.size();
+          env.axi.write_log.push_back('{id: id, addr: address.addr, data: data.data, aw_present: address.present,
+                                        aw_accept: address.accept, w_present: data.present, w_accept: data.accept,
+                                        response: -1, resp: RESP_OKAY});
+        end
+        b_queue[id].push_back('{resp: perform_write(id, address, data), due: address.due, held: env.axi.hold_writes,
+                                log_index: index, accept: address.accept});
       end
 
       // next read beat, any ID whose head is due
       if (!r_busy && !env.axi.stall) begin
         r_candidates.delete();
         for (int id = 0; id < N_IDS; id++) begin
-          if (read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) r_candidates.push_back(id);
+          if (read_queue[id].size() != 0 && !read_queue[id][0].held && read_queue[id][0].due <= cycle)
+            r_candidates.push_back(id);
         end
         if (r_candidates.size() != 0) begin
           automatic logic [AXI_ID_W-1:0]   id    = r_candidates[$urandom_range(r_candidates.size() - 1)];
           automatic axi_addr_t             head  = read_queue[id][0];
-          automatic logic [1:0]            error = env.axi_error_of(head.addr, 1'b0, cycle);
+          automatic logic [1:0]            error = head.force_resp ? head.resp
+                                                                   : env.axi_error_of(head.addr, 1'b0, cycle);
           automatic logic [AXI_DATA_W-1:0] data  = head.early ? head.data : env.memory_read(head.addr);
+          if (head.force_resp && error != RESP_OKAY) env.axi.errors_injected++;
           if (error != RESP_OKAY) begin
             rresp <= error;
             rdata <= {$urandom, $urandom};
@@ -315,7 +464,8 @@ module sst_tb_axi_mem
       if (!b_busy && !env.axi.stall) begin
         b_candidates.delete();
         for (int id = 0; id < N_IDS; id++) begin
-          if (b_queue[id].size() != 0 && b_queue[id][0].due <= cycle) b_candidates.push_back(id);
+          if (b_queue[id].size() != 0 && !b_queue[id][0].held && b_queue[id][0].due <= cycle)
+            b_candidates.push_back(id);
         end
         if (b_candidates.size() != 0) begin
           automatic logic [AXI_ID_W-1:0] id = b_candidates[$urandom_range(b_candidates.size() - 1)];

@@ -41,6 +41,41 @@ package sst_tb_pkg;
   // ---------------------------------------------------------------------------
   // AXI memory model knobs and counters
   // ---------------------------------------------------------------------------
+  localparam int unsigned AXI_IDS = 16;
+
+  // A test's release of held reads: every held read of the ID (-1: of every
+  // ID) is answered from cycle at, with resp when force_resp is set
+  typedef struct {
+    int         id;
+    longint     at;
+    bit         force_resp;
+    logic [1:0] resp;
+  } sst_tb_release_t;
+
+  // One read as seen on the bus
+  typedef struct {
+    int unsigned  id;
+    sst_tb_addr_t addr;
+    bit           lock;
+    bit           held;
+    longint       accept;
+    longint       returned;
+    logic [1:0]   resp;
+  } sst_tb_axi_read_t;
+
+  // One write as seen on the bus, AW and W paired in order
+  typedef struct {
+    int unsigned  id;
+    sst_tb_addr_t addr;
+    logic [63:0]  data;
+    longint       aw_present;
+    longint       aw_accept;
+    longint       w_present;
+    longint       w_accept;
+    longint       response;
+    logic [1:0]   resp;
+  } sst_tb_axi_write_t;
+
   class sst_tb_axi_knobs;
     int unsigned  ready_percent   = 100;
     int unsigned  latency_min     = 1;
@@ -69,22 +104,82 @@ package sst_tb_pkg;
     longint       freed_reads;
     longint       reads_in_flight;
     bit           walkers_seen [MAX_WALKERS];
+
+    // Held reads and write responses wait for a release
+    bit              hold_reads;
+    bit              hold_exclusive;
+    bit              hold_pages [sst_ppn_t];
+    bit              hold_writes;
+    sst_tb_release_t releases [$];
+    longint          release_writes_at = -1;
+
+    // Bus record, kept while log_enable is set
+    bit                log_enable;
+    sst_tb_axi_read_t  read_log  [$];
+    sst_tb_axi_write_t write_log [$];
+
+    // ID use
+    int unsigned  reads_outstanding;
+    int unsigned  peak_reads;
+    int unsigned  peak_by_walker [MAX_WALKERS];
+    longint       id_since  [AXI_IDS];
+    bit           id_held   [AXI_IDS];
+    sst_tb_addr_t id_addr   [AXI_IDS];
+    bit           id_lock   [AXI_IDS];
+
+    function new();
+      foreach (id_since[id]) id_since[id] = -1;
+    endfunction
+
+    function void release_reads(int id, longint at, bit force_resp = 1'b0, logic [1:0] resp = 2'b00);
+      releases.push_back('{id: id, at: at, force_resp: force_resp, resp: resp});
+    endfunction
+
+    function void release_all(longint at);
+      hold_reads     = 1'b0;
+      hold_exclusive = 1'b0;
+      hold_pages.delete();
+      release_reads(-1, at);
+    endfunction
+
+    function int unsigned held_count();
+      int unsigned count;
+      count = 0;
+      foreach (id_held[id]) if (id_since[id] >= 0 && id_held[id]) count++;
+      return count;
+    endfunction
+
+    // Interface specification, memory port: walker w owns IDs w and 8 + w
+    function int unsigned walker_of(int unsigned id);
+      return id % 8;
+    endfunction
+
+    function int unsigned other_id(int unsigned id);
+      return id ^ 8;
+    endfunction
+
+    function void peak_clear();
+      peak_reads = reads_outstanding;
+      foreach (peak_by_walker[w]) peak_by_walker[w] = 0;
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
   // Outstanding request record
   // ---------------------------------------------------------------------------
   class sst_tb_request;
-    int unsigned     core;
-    int unsigned     port;
-    sst_lookup_req_t req;
-    longint          serial;
-    longint          accept_cycle;
-    logic            missed;
-    int unsigned     slice;
-    int unsigned     ahead;
-    longint          reads_at_accept;
-    bit              ad_either;
+    int unsigned        core;
+    int unsigned        port;
+    sst_lookup_req_t    req;
+    longint             serial;
+    longint             accept_cycle;
+    logic               missed;
+    int unsigned        slice;
+    int unsigned        ahead;
+    longint             reads_at_accept;
+    bit                 ad_either;
+    longint             finish_cycle = -1;
+    sst_lookup_status_e status;
   endclass
 
   // Stale translation left by a page-table edit, cleared by its fence
@@ -151,6 +246,10 @@ package sst_tb_pkg;
     bit              edits_dead_at_once;
     int unsigned     errors_printed;
     longint          serial;
+
+    // final responses kept for a test that times them
+    bit              keep_finished;
+    sst_tb_request   finished [$];
 
     // checks that wait for the shootdown ring
     bit              fence_armed;
@@ -650,6 +749,8 @@ package sst_tb_pkg;
       int unsigned index;
       index = port_index(record.core, record.port);
       outstanding[index][record.req.tag] = null;
+      record.finish_cycle = cycle;
+      if (keep_finished) finished.push_back(record);
     endfunction
 
     // ---------------------------------------------------------------------
@@ -731,6 +832,7 @@ package sst_tb_pkg;
         return;
       end
       record = outstanding[index][rsp.tag];
+      record.status = rsp.status;
 
       case (rsp.status)
         LOOKUP_HIT: begin
