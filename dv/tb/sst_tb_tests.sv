@@ -22,10 +22,9 @@ module sst_tb_tests
   localparam sst_pa_t     TABLE_BYTES  = 56'h0000_0400_0000;
   localparam int unsigned DRAIN_CYCLES = 20000;
 
-  // L2 hit latency budget: idle plain miss, and the extra cycle of a miss
-  // sent from an L1 hit that failed G-stage permission or found D clear
+  // L2 hit latency on an idle crossbar, also for a miss sent from an L1 hit
+  // that failed G-stage permission or found D clear
   localparam int L2_HIT_IDLE = 6;
-  localparam int SLOW_EXTRA  = 1;
 
   localparam bit [7:0] FLAGS_RO        = FLAG_V | FLAG_R | FLAG_A;
   localparam bit [7:0] FLAGS_COW       = FLAG_V | FLAG_R | FLAG_X | FLAG_A;
@@ -728,12 +727,11 @@ module sst_tb_tests
     end
   endfunction
 
-  // extra is the number of cycles the case may take beyond a plain miss
   function automatic void contention_check(string test, string label, int holding[$], int general[$],
-                                           int general_ahead[$], longint excluded, int extra);
+                                           int general_ahead[$], longint excluded);
     int bound;
     int over;
-    bound = l2_hit_bound() + extra;
+    bound = l2_hit_bound();
     histogram({label, " latency under full contention, miss holding its credit"}, holding);
     histogram({label, " latency under full contention, general"}, general);
     $display("MEASURE make test: %s worst case under full contention, credit held %0d cycles (%0d samples, limit %0d)",
@@ -745,9 +743,9 @@ module sst_tb_tests
     // The earlier-miss count is seen from the core and can only exceed the
     // count at the slice, so a sample above this bound breaks the general one.
     over = 0;
-    foreach (general[i]) if (general[i] > 40 * (general_ahead[i] + 1) + extra) over++;
-    $display("MEASURE make test: %s general case, %0d of %0d samples above 40 x (earlier misses + 1)%s", label, over,
-             general.size(), extra != 0 ? $sformatf(" + %0d", extra) : "");
+    foreach (general[i]) if (general[i] > 40 * (general_ahead[i] + 1)) over++;
+    $display("MEASURE make test: %s general case, %0d of %0d samples above 40 x (earlier misses + 1)", label, over,
+             general.size());
     if (over != 0) env.error($sformatf("%s: an L2 hit exceeded the general bound", test));
   endfunction
 
@@ -889,7 +887,7 @@ module sst_tb_tests
     end
     drain(60000);
     contention_check("measure_l2_hit", "l2 hit", env.latency_holding, env.latency_general, env.latency_general_ahead,
-                     env.latency_contaminated, 0);
+                     env.latency_contaminated);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1001,7 +999,7 @@ module sst_tb_tests
       probes.push_back(probe);
     end
     idle_samples(probes, idle);
-    idle_check("measure_l2_hit_slow", label, idle, SLOW_IDLE_PAGES, L2_HIT_IDLE + SLOW_EXTRA);
+    idle_check("measure_l2_hit_slow", label, idle, SLOW_IDLE_PAGES, L2_HIT_IDLE);
     if (env.axi.reads != reads_before) env.error($sformatf("measure_l2_hit_slow: idle %s read memory", label));
 
     // Full contention: the data ports store to every page of the round in
@@ -1040,13 +1038,97 @@ module sst_tb_tests
       end
       excluded += split_excluded[0];
     end
-    contention_check("measure_l2_hit_slow", label, holding, general, general_ahead, excluded, SLOW_EXTRA);
+    contention_check("measure_l2_hit_slow", label, holding, general, general_ahead, excluded);
     if (holding.size() + general.size() + excluded != stores)
       env.error($sformatf("measure_l2_hit_slow: %0d of %0d stores to stale entries completed after a miss",
                           holding.size() + general.size() + excluded, stores));
     if (excluded != 0)
       env.error($sformatf("measure_l2_hit_slow: %0d stores to stale entries read memory, the L2 did not answer them",
                           excluded));
+  endtask
+
+  // A second store to the page follows the first slow miss by a swept gap.
+  // Where its response cycle is the drain cycle of that miss entry, it must
+  // complete in that drain, and once the fill is written it must hit.
+  localparam int unsigned JOIN_GAP_FIRST = 2;
+  localparam int unsigned JOIN_GAP_LAST  = 9;
+  localparam int unsigned JOIN_ROUNDS    = 2;
+
+  task automatic slow_drain_join(slow_kind_e kind);
+    string         label;
+    sst_pt_mapping pages[$];
+    sst_tb_request first [$];
+    sst_tb_request second [$];
+    int            joined[$];
+    int            after[$];
+    int            late;
+    int            missed_after;
+    int unsigned   count;
+    label = kind == SLOW_D_CLEAR ? "D clear" : "G-stage only";
+    count = (JOIN_GAP_LAST - JOIN_GAP_FIRST + 1) * JOIN_ROUNDS;
+    slow_pages(kind, count, 1'b0, pages);
+
+    env.keep_finished = 1'b1;
+    env.finished.delete();
+    foreach (pages[p]) begin
+      int unsigned core;
+      longint      start;
+      core  = slow_holder(p);
+      settle();
+      start = env.cycle + 2;
+      env.push(core, PORT_DATA, slow_store(kind, pages[p], core), start);
+      env.push(core, PORT_DATA, make_req(pages[p].va + 64'h800, make_attr(ACCESS_STORE, PRIV_S), slow_space(kind).ctx()),
+               start + JOIN_GAP_FIRST + p % (JOIN_GAP_LAST - JOIN_GAP_FIRST + 1));
+      drain(400);
+      tick(4);
+    end
+    env.keep_finished = 1'b0;
+
+    foreach (pages[p]) begin
+      sst_tb_request one;
+      sst_tb_request two;
+      one = null;
+      two = null;
+      foreach (env.finished[f]) begin
+        if (env.finished[f].req.va[VA_W-1:OFFSET_W] != pages[p].va[VA_W-1:OFFSET_W] ||
+            env.finished[f].status == LOOKUP_RETRY) continue;
+        if (env.finished[f].req.va[OFFSET_W-1:0] == 12'h800) two = env.finished[f];
+        else one = env.finished[f];
+      end
+      if (one == null || two == null) begin
+        env.error($sformatf("measure_l2_hit_slow: %s page %0d lost a store of the join sweep", label, p));
+        continue;
+      end
+      first.push_back(one);
+      second.push_back(two);
+    end
+
+    // gap measured from the second store to the drain of the first
+    late         = 0;
+    missed_after = 0;
+    foreach (first[i]) begin
+      longint gap;
+      gap = first[i].finish_cycle - second[i].accept_cycle;
+      if (gap == 1) begin
+        joined.push_back(int'(second[i].finish_cycle - second[i].accept_cycle));
+        if (!second[i].missed || second[i].finish_cycle != first[i].finish_cycle) late++;
+      end else if (gap < 0) begin
+        after.push_back(int'(gap));
+        if (second[i].status != LOOKUP_HIT) missed_after++;
+      end
+    end
+    $display("MEASURE make test: slow hit (%s) joining a miss entry in its drain cycle, %0d samples, latency min %0d max %0d, %0d not completed in that drain (required: completed in that drain)",
+             label, joined.size(), min_of(joined), max_of(joined), late);
+    $display("MEASURE make test: store after the slow fill of its page (%s) was written, %0d samples, %0d not hits",
+             label, after.size(), missed_after);
+    if (joined.size() == 0) env.error($sformatf("measure_l2_hit_slow: no %s store met the drain cycle", label));
+    if (late != 0)
+      env.error($sformatf("measure_l2_hit_slow: %0d %s stores joining in the drain cycle did not complete in that drain",
+                          late, label));
+    if (after.size() == 0) env.error($sformatf("measure_l2_hit_slow: no %s store followed a written fill", label));
+    if (missed_after != 0)
+      env.error($sformatf("measure_l2_hit_slow: %0d %s stores missed after the fill of their page was written",
+                          missed_after, label));
   endtask
 
   task automatic test_measure_l2_hit_slow();
@@ -1059,6 +1141,8 @@ module sst_tb_tests
     env.axi.latency_max = 4;
     slow_measure(SLOW_D_CLEAR);
     slow_measure(SLOW_G_STAGE);
+    slow_drain_join(SLOW_D_CLEAR);
+    slow_drain_join(SLOW_G_STAGE);
   endtask
 
   // ---------------------------------------------------------------------------
