@@ -1199,6 +1199,10 @@ module sst_tb_tests
 
   `include "sst_tb_reg_tests.svh"
 
+  `include "sst_tb_axi_tests.svh"
+
+  `include "sst_tb_l1_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
@@ -1281,6 +1285,17 @@ module sst_tb_tests
       "ring_global_asid_fence":             test_ring_global_asid_fence();
       "ring_axi_stall_fence":               test_ring_axi_stall_fence();
       "ring_hit_every_cycle_fences":        test_ring_hit_every_cycle_fences();
+      "axi_sixteen_outstanding":            test_axi_sixteen_outstanding();
+      "ring_ad_write_slow_response":        test_ring_ad_write_slow_response();
+      "axi_drain_same_cycle":               test_axi_drain_same_cycle();
+      "axi_drain_errors":                   test_axi_drain_errors();
+      "axi_mark_between_exclusive":         test_axi_mark_between_exclusive();
+      "axi_both_ids_draining":              test_axi_both_ids_draining();
+      "reset_draining_reads":               test_reset_draining_reads();
+      "l1_store_d_clear_then_set":          test_l1_store_d_clear_then_set();
+      "l1_store_stream_one_copy":           test_l1_store_stream_one_copy();
+      "l1_store_d_clear_hw_ad_off":         test_l1_store_d_clear_hw_ad_off();
+      "slice_row_collision":                test_slice_row_collision();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

@@ -1,0 +1,386 @@
+// =============================================================================
+// sst_tb_l1_tests.svh : L1 slow-miss and slice row collision tests
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Stores to D-clear entries
+// ---------------------------------------------------------------------------
+localparam int unsigned STREAM_GAPS    = 12;
+localparam int unsigned STREAM_LENGTH  = 200;
+localparam int unsigned AFTER_FILL     = 8;
+
+function automatic sst_lookup_req_t store_of(sst_pt_space space, sst_word_t va);
+  return make_req(va, make_attr(ACCESS_STORE, PRIV_S), space.ctx());
+endfunction
+
+// Statuses of the finished requests of one port to one page, accepted from
+// a cycle on
+function automatic void page_statuses(int unsigned core, sst_word_t va, longint from, output int hits,
+                                      output int misses, output int others);
+  hits   = 0;
+  misses = 0;
+  others = 0;
+  foreach (env.finished[f]) begin
+    sst_tb_request record;
+    record = env.finished[f];
+    if (record.core != core || record.port != PORT_DATA || record.accept_cycle < from ||
+        record.req.va[VA_W-1:OFFSET_W] != va[VA_W-1:OFFSET_W]) continue;
+    if (record.status == LOOKUP_HIT) hits++;
+    else if (record.missed) misses++;
+    else others++;
+  end
+endfunction
+
+// The holding L1 keeps the page with D clear, or without G-stage W, while
+// the L2 holds a translation that permits the store. Each round sends a
+// first store and then a store or load of the same core in every cycle for
+// a swept length, so a later request meets the drain of the page in its
+// request cycle. Once the fill is written every store must hit.
+task automatic test_l1_store_d_clear_then_set();
+  sst_pt_vm      vm;
+  int            stream_misses;
+  int            stream_hits;
+  int            late_misses;
+  int            rounds;
+  longint        reads_before;
+  header_load();
+  slow_host  = builder.new_host_space(MODE_SV39, ASID_W'(16'h0e81));
+  vm         = builder.new_vm(MODE_SV39, VMID_W'(14'h00e8));
+  slow_guest = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0e82));
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 4;
+  stream_misses = 0;
+  stream_hits   = 0;
+  late_misses   = 0;
+  rounds        = 0;
+  for (int kind = 0; kind < 2; kind++) begin
+    sst_pt_mapping pages[$];
+    slow_pages(slow_kind_e'(kind), STREAM_GAPS, 1'b0, pages);
+    foreach (pages[p]) begin
+      int unsigned core;
+      longint      start;
+      longint      settled;
+      int          hits;
+      int          misses;
+      int          others;
+      core = slow_holder(p);
+      env.keep_finished = 1'b1;
+      env.finished.delete();
+      reads_before = env.axi.reads;
+      settle();
+      start = env.cycle + 2;
+      env.push(core, PORT_DATA, slow_store(slow_kind_e'(kind), pages[p], core), start);
+      for (int k = 1; k <= p + 4; k++) begin
+        sst_word_t va;
+        va = pages[p].va + sst_word_t'(16 * k + 8 * (k % 2));
+        env.push(core, PORT_DATA, k % 3 == 2 ? load_of(slow_space(slow_kind_e'(kind)), va)
+                                             : store_of(slow_space(slow_kind_e'(kind)), va), start + k);
+      end
+      drain(600);
+      page_statuses(core, pages[p].va, start, hits, misses, others);
+      stream_misses += misses;
+      stream_hits   += hits;
+
+      // after the fill, with D set in the entry
+      settle(2);
+      settled = env.cycle;
+      for (int k = 0; k < int'(AFTER_FILL); k++)
+        env.push(core, PORT_DATA, store_of(slow_space(slow_kind_e'(kind)), pages[p].va + sst_word_t'(8 * k + 2048)));
+      drain(400);
+      page_statuses(core, pages[p].va, settled, hits, misses, others);
+      if (hits != int'(AFTER_FILL)) begin
+        late_misses += AFTER_FILL - hits;
+        env.error($sformatf("l1_store_d_clear_then_set: %0d of %0d stores of core %0d to %h hit after the fill",
+                            hits, AFTER_FILL, core, pages[p].va));
+      end
+      if (env.axi.reads != reads_before)
+        env.error($sformatf("l1_store_d_clear_then_set: %0d memory reads for stores that the L2 holds",
+                            env.axi.reads - reads_before));
+      env.keep_finished = 1'b0;
+      rounds++;
+    end
+  end
+  $display("MEASURE make test: l1_store_d_clear_then_set, %0d rounds, requests of the streams answered miss %0d and hit %0d, %0d stores after the fill not hits",
+           rounds, stream_misses, stream_hits, late_misses);
+endtask
+
+// A store stream of one core to one page held with D clear, or without
+// G-stage W. The L1 is full with the page and 47 others before the stream.
+// Every store after the fill must hit, no store may reach memory, and the
+// other pages are loaded again afterwards: a second copy of the page would
+// have replaced one of them, though the specification leaves the L1
+// replacement policy free, so that count is reported and not judged.
+task automatic test_l1_store_stream_one_copy();
+  sst_pt_vm           vm;
+  sst_tb_fence_record record;
+  header_load();
+  slow_host    = builder.new_host_space(MODE_SV39, ASID_W'(16'h0e83));
+  vm           = builder.new_vm(MODE_SV48, VMID_W'(14'h00e9));
+  slow_guest   = builder.new_guest_space(vm, MODE_SV39, ASID_W'(16'h0e84));
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 4;
+  for (int kind = 0; kind < 2; kind++) begin
+    sst_pt_mapping pages[$];
+    sst_pt_mapping fill[$];
+    longint        start;
+    longint        first_done;
+    longint        reads_before;
+    longint        hits_before;
+    int            late;
+    int            early_misses;
+    int            kept;
+    int unsigned   core;
+    sst_pt_space   space;
+    space = slow_space(slow_kind_e'(kind));
+    core  = slow_holder(0);
+
+    // 47 other pages of the same context fill the holding L1, emptied of
+    // the host pages of the first kind
+    fence_now(0, make_fence(FENCE_VS_ALL, null), record);
+    for (int p = 0; p < 47; p++) begin
+      sst_pt_mapping page;
+      if (kind == 0) page = builder.map_random(space, LEVEL_4K, FLAGS_RWX_AD);
+      else page = builder.map_guest(space, slow_free_va(space), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, FLAGS_URWX_AD, 1);
+      fill.push_back(page);
+      env.push(core, PORT_DATA, load_of(space, page.va + 8));
+    end
+    drain(20000);
+    slow_pages(slow_kind_e'(kind), 1, 1'b0, pages);
+
+    // the stream
+    env.keep_finished = 1'b1;
+    env.finished.delete();
+    reads_before = env.axi.reads;
+    settle();
+    start = env.cycle + 2;
+    for (int k = 0; k < int'(STREAM_LENGTH); k++)
+      env.push(core, PORT_DATA, store_of(space, pages[0].va + sst_word_t'((8 * k) % 4096)), start + k);
+    drain(4000);
+    env.keep_finished = 1'b0;
+
+    first_done   = -1;
+    foreach (env.finished[f]) if (env.finished[f].missed && (first_done < 0 || env.finished[f].finish_cycle < first_done))
+      first_done = env.finished[f].finish_cycle;
+    late         = 0;
+    early_misses = 0;
+    foreach (env.finished[f]) begin
+      if (env.finished[f].status == LOOKUP_HIT) continue;
+      if (env.finished[f].accept_cycle > first_done) late++;
+      else early_misses++;
+    end
+    $display("MEASURE make test: l1_store_stream_one_copy (%s), %0d stores, first fill at %0d cycles, %0d answered before it was written, %0d not hits after it, %0d memory reads",
+             kind == 0 ? "D clear" : "G-stage only", env.finished.size(), first_done - start, early_misses, late,
+             env.axi.reads - reads_before);
+    if (env.finished.size() != STREAM_LENGTH)
+      env.error($sformatf("l1_store_stream_one_copy: %0d final responses for %0d stores", env.finished.size(),
+                          STREAM_LENGTH));
+    if (late != 0) env.error($sformatf("l1_store_stream_one_copy: %0d stores did not hit after the fill", late));
+    if (env.axi.reads != reads_before) env.error("l1_store_stream_one_copy: the stream read memory");
+
+    // the other pages, loaded again
+    hits_before = env.hits_by_port[env.port_index(core, PORT_DATA)];
+    foreach (fill[p]) env.push(core, PORT_DATA, load_of(space, fill[p].va + 16));
+    drain(20000);
+    kept = int'(env.hits_by_port[env.port_index(core, PORT_DATA)] - hits_before);
+    $display("MEASURE make test: l1_store_stream_one_copy (%s), %0d of %0d other pages still in the full L1 after the stream",
+             kind == 0 ? "D clear" : "G-stage only", kept, fill.size());
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Stores to D-clear entries with hardware A/D disabled
+// ---------------------------------------------------------------------------
+// Every L1 holds the pages from loads. With HW_AD_EN clear a store to an
+// entry with D clear must fault: a page fault for the VS-stage bit and a
+// guest-page fault with the GPA for the G-stage bit. Then the enable is
+// switched under stores and loads, and every answer must be one that the
+// value before or after the write explains.
+task automatic ad_off_pages(sst_pt_space host, sst_pt_space guest, int unsigned count, output sst_pt_mapping pages[$],
+                            output sst_pt_space spaces[$]);
+  bit [7:0] g_no_d;
+  g_no_d = FLAG_V | FLAG_R | FLAG_W | FLAG_X | FLAG_U | FLAG_A;
+  pages.delete();
+  spaces.delete();
+  for (int p = 0; p < int'(count); p++) begin
+    case (p % 4)
+      0: begin
+        pages.push_back(builder.map_random(host, p % 8 == 4 ? LEVEL_2M : LEVEL_4K, FLAGS_D_CLEAR | FLAG_X));
+        spaces.push_back(host);
+      end
+      1: begin
+        pages.push_back(builder.map_guest(guest, slow_free_va(guest), LEVEL_4K, FLAGS_D_CLEAR | FLAG_X, LEVEL_4K,
+                                          FLAGS_URWX_AD, 1));
+        spaces.push_back(guest);
+      end
+      2: begin
+        pages.push_back(builder.map_guest(guest, slow_free_va(guest), LEVEL_4K, FLAGS_RWX_AD, LEVEL_4K, g_no_d, 1));
+        spaces.push_back(guest);
+      end
+      default: begin
+        pages.push_back(builder.map_guest(guest, slow_free_va(guest), LEVEL_4K, FLAGS_D_CLEAR | FLAG_X, LEVEL_4K,
+                                          g_no_d, 1));
+        spaces.push_back(guest);
+      end
+    endcase
+  end
+endtask
+
+task automatic test_l1_store_d_clear_hw_ad_off();
+  sst_pt_space   host;
+  sst_pt_vm      vm;
+  sst_pt_space   guest;
+  sst_pt_mapping pages[$];
+  sst_pt_space   spaces[$];
+  bit [31:0]     ctrl;
+  bit            enable;
+  longint        writes_before;
+  longint        exclusive_before;
+  longint        faults_before;
+  longint        hits_before;
+  int unsigned   switches;
+  header_load();
+  host  = builder.new_host_space(MODE_SV39, ASID_W'(16'h0e91));
+  vm    = builder.new_vm(MODE_SV39, VMID_W'(14'h00ea));
+  guest = builder.new_guest_space(vm, MODE_SV48, ASID_W'(16'h0e92));
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 6;
+
+  // the L1s hold the pages with D clear
+  ad_off_pages(host, guest, 16, pages, spaces);
+  foreach (pages[p]) for (int core = 0; core < N_CORES; core++)
+    env.push(core, PORT_DATA, load_of(spaces[p], pages[p].va + sst_word_t'(8 * core)));
+  drain(20000);
+
+  reg_read("CTRL", ctrl);
+  reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, 0));
+  env.ad_switch(1'b0);
+  writes_before    = env.axi.writes;
+  exclusive_before = env.axi.exclusive_reads;
+  faults_before    = env.faults + env.completions;
+  hits_before      = env.hits;
+  foreach (pages[p]) for (int core = 0; core < N_CORES; core++)
+    env.push(core, PORT_DATA, store_of(spaces[p], pages[p].va + sst_word_t'(8 * core + 512)));
+  drain(20000);
+  $display("MEASURE make test: l1_store_d_clear_hw_ad_off, %0d stores to D-clear entries with HW_AD_EN clear, %0d answered on the hit channel and by completion, %0d hits, %0d A/D writes",
+           pages.size() * N_CORES, env.faults + env.completions - faults_before, env.hits - hits_before,
+           env.axi.writes - writes_before);
+  if (env.axi.writes != writes_before || env.axi.exclusive_reads != exclusive_before)
+    env.error("l1_store_d_clear_hw_ad_off: A/D traffic with HW_AD_EN clear");
+  if (env.hits != hits_before) env.error("l1_store_d_clear_hw_ad_off: a store to a D-clear entry hit");
+
+  // The enable switches while fresh D-clear pages are loaded and stored
+  enable   = 1'b0;
+  switches = 0;
+  for (int phase = 0; phase < 8; phase++) begin
+    longint phase_end;
+    ad_off_pages(host, guest, 8, pages, spaces);
+    phase_end = env.cycle + longint'($urandom_range(260, 160));
+    foreach (pages[p]) begin
+      for (int core = 0; core < N_CORES; core += 2) begin
+        int unsigned other;
+        other = core + 1;
+        env.push(core, PORT_DATA, load_of(spaces[p], pages[p].va + sst_word_t'(8 * core)),
+                 env.cycle + longint'($urandom_range(40)));
+        env.push(core, PORT_DATA, store_of(spaces[p], pages[p].va + sst_word_t'(8 * core + 1024)),
+                 env.cycle + longint'($urandom_range(120, 30)));
+        if (other < N_CORES) env.push(other, PORT_DATA, store_of(spaces[p], pages[p].va + sst_word_t'(8 * other)),
+                                      env.cycle + longint'($urandom_range(120)));
+      end
+    end
+    tick($urandom_range(80, 20));
+    enable = !enable;
+    reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, enable));
+    env.ad_switch(enable);
+    switches++;
+    while (env.cycle < phase_end) tick();
+  end
+  drain(20000);
+  if (!enable) begin
+    reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, 1));
+    env.ad_switch(1'b1);
+  end
+  $display("MEASURE make test: l1_store_d_clear_hw_ad_off, %0d writes of HW_AD_EN under stores to D-clear entries, %0d answers that only the earlier value explains, no request left without an answer",
+           switches, env.ad_either_answers);
+endtask
+
+// ---------------------------------------------------------------------------
+// Slice row collisions
+// ---------------------------------------------------------------------------
+// Fills of other ASIDs at the same virtual pages land in the same sets,
+// duplicate-tag rows and superpage bank rows as the victim entries, so they
+// are written while the ASID sweep or an address lookup reads those rows.
+// The victim pages are remapped before the fence, and after its
+// acknowledgment no core may see the old translation. The top level cannot
+// see which cycle a row is read, so the fills are spread over the whole
+// sweep and the rounds move the fence against them.
+task automatic test_slice_row_collision();
+  sst_pt_space   victim;
+  sst_pt_mapping pages[$];
+  sst_level_e    levels[$];
+  int unsigned   fences;
+  longint        fills_before;
+  victim = builder.new_host_space(MODE_SV48, ASID_W'(16'h0ea1));
+  levels = '{LEVEL_4K, LEVEL_4K, LEVEL_4K, LEVEL_4K, LEVEL_4K, LEVEL_4K, LEVEL_2M, LEVEL_2M, LEVEL_1G, LEVEL_512G};
+  for (int region = 0; region < 3; region++) begin
+    sst_word_t base;
+    base = free_region(victim);
+    for (int p = 0; p < 8; p++)
+      pages.push_back(builder.map(victim, base + sst_word_t'(p) * 64'h1000 * sst_word_t'(1 + region * 5),
+                                  builder.random_ppn(LEVEL_4K), LEVEL_4K, FLAGS_RWX_AD));
+  end
+  foreach (levels[l]) if (levels[l] != LEVEL_4K) pages.push_back(builder.map_random(victim, levels[l], FLAGS_RWX_AD));
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 2;
+  fences       = 0;
+  fills_before = env.axi.reads;
+
+  for (int round = 0; round < 8; round++) begin
+    sst_pt_space fillers[$];
+    int unsigned lead;
+
+    // victims in the slices
+    foreach (pages[p]) env.push(0, PORT_DATA, load_of(victim, pages[p].va + 64'h20));
+    drain(4000);
+
+    // fresh filler spaces map the same pages
+    for (int f = 0; f < 3; f++) begin
+      sst_pt_space filler;
+      filler = builder.new_host_space(MODE_SV48, ASID_W'(16'h0eb0 + 3 * round + f));
+      foreach (pages[p]) void'(builder.map(filler, pages[p].va, builder.random_ppn(pages[p].level), pages[p].level,
+                                           FLAGS_RWX_AD));
+      fillers.push_back(filler);
+    end
+    lead = 8 * round;
+    foreach (fillers[f]) foreach (pages[p]) begin
+      int unsigned core;
+      core = 2 + (f * pages.size() + p) % (N_CORES - 2);
+      env.push(core, p % 2 ? PORT_DATA : PORT_INST,
+               make_req(pages[p].va + 64'h40, make_attr(p % 2 ? ACCESS_LOAD : ACCESS_FETCH, PRIV_S), fillers[f].ctx()),
+               env.cycle + longint'($urandom_range(160)));
+    end
+    tick(lead);
+
+    // remap the victims, then fence by ASID, or each page by its address
+    if (round % 2 == 0) begin
+      env.os_begin();
+      foreach (pages[p]) builder.remap(victim, pages[p].va, pages[p].level, builder.random_ppn(pages[p].level));
+      void'(env.os_fence(1, make_fence(FENCE_VS_ASID, victim)));
+      fences++;
+    end else begin
+      foreach (pages[p]) begin
+        env.os_begin();
+        builder.remap(victim, pages[p].va, pages[p].level, builder.random_ppn(pages[p].level));
+        void'(env.os_fence(p % 2, make_fence(FENCE_VS_VA_ASID, victim, pages[p].va + 64'h20)));
+        fences++;
+      end
+    end
+    wait_fences(6000);
+    drain(8000);
+
+    // every core looks the victims up
+    foreach (pages[p]) touch_all(victim, pages[p].va + 64'h80, 0, 1'b0);
+    drain(8000);
+  end
+  $display("MEASURE make test: slice_row_collision, 8 rounds, %0d fences over %0d victim pages, %0d filler walks' memory reads",
+           fences, pages.size(), env.axi.reads - fills_before);
+endtask
