@@ -1199,6 +1199,8 @@ module sst_tb_tests
 
   `include "sst_tb_reg_tests.svh"
 
+  `include "sst_tb_spike_tests.svh"
+
   `include "sst_tb_axi_tests.svh"
 
   `include "sst_tb_l1_tests.svh"
@@ -1285,6 +1287,7 @@ module sst_tb_tests
       "ring_global_asid_fence":             test_ring_global_asid_fence();
       "ring_axi_stall_fence":               test_ring_axi_stall_fence();
       "ring_hit_every_cycle_fences":        test_ring_hit_every_cycle_fences();
+      "spike_walks":                        test_spike_walks();
       "axi_sixteen_outstanding":            test_axi_sixteen_outstanding();
       "ring_ad_write_slow_response":        test_ring_ad_write_slow_response();
       "axi_drain_same_cycle":               test_axi_drain_same_cycle();
