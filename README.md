@@ -234,7 +234,8 @@ Requirement conflicts and misses:
 - The requirements ask for 16 reads outstanding by ID. The memory port uses
   16 read IDs (two per walker), but a walker presents its next access only
   after the response to its previous one, so at most 8 reads are
-  outstanding at once in the default build.
+  outstanding at once in the default build (`top-default-axi_sixteen_outstanding`
+  measures 8).
 - The L2 slice is large: about 754,000 cells, of which some 95,000 are flops
   of RAMs under the 4,096-bit macro limit (duplicate tags and the 1 GiB and
   512 GiB payload banks). A write mask on the RAM wrapper would let one
@@ -249,7 +250,26 @@ Features and checks not yet done:
   was stopped unfinished with every partition it reached proved equivalent.
   It is listed in `dv/tests/known_failures.txt`.
 
-Failing tests: none known.
+Failing tests, each listed in `dv/tests/known_failures.txt`. They are
+written to the architecture's changes to the memory port, the L1 slow miss
+and the A/D write (the design review's rows C1 and C4), which the RTL does
+not have yet:
+
+- `top-default-axi_sixteen_outstanding`: 8 reads outstanding at the peak
+  with every read held and every walk marked, where 16 are required.
+- `top-default-ring_ad_write_slow_response`, `top-small-ring_ad_write_slow_response`:
+  an A/D write presented on the bus before the fence reached the walker pool
+  is still waiting for its write response when the fence is acknowledged.
+- `top-default-axi_drain_same_cycle`, `top-default-axi_both_ids_draining`,
+  `top-small-axi_both_ids_draining`: a marked walk waits for its read, so
+  its walker takes no walk on its other ID while the read drains.
+- `top-default-l1_store_stream_one_copy`, `top-small-l1_store_stream_one_copy`:
+  in a store stream to a page held with D clear (or without G-stage W), 38
+  stores accepted after the slow fill was written still miss.
+- `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: a
+  slow miss takes 7 cycles to an idle L2 hit, where 6 are required, and a
+  slow hit joining a miss entry in its drain cycle is sent again (6 cycles)
+  instead of completing in that drain.
 
 Weaknesses found while testing:
 
@@ -265,8 +285,7 @@ Weaknesses found while testing:
 - A request that hits in the L1 but must go to the L2 (D clear, or only a
   G-stage denial) and whose response cycle is the drain cycle of the miss
   entry it joins is sent to the slice again rather than completed in that
-  drain. Its latency is not measured and may exceed the 41-cycle bound under
-  contention.
+  drain. `measure_l2_hit_slow` measures it on an idle crossbar only.
 - `rtl/l1/sst_l1_miss_queue.sv` holds about 760 lines, past the split guideline
   of about 600 lines of logic.
 - A slice fill whose walk result is found covered late in the cycle still
@@ -285,8 +304,21 @@ Weaknesses found while testing:
   translation this way.
 - The fault-log overflow counter is driven to saturation at the top level
   only on the small build (`top-small-regs_log_saturation`, about 65,600
-  faulting walks). The random tests keep every core in one shootdown
-  domain, and only `regs_domains` splits them.
+  faulting walks). On the default build the same run passed but took 329 s
+  of CPU time (131,860 cycles), too long for CI, so it is not listed there.
+  The random tests keep every core in one shootdown domain, and only
+  `regs_domains` splits them.
+- The top level cannot see which duplicate-tag row a slice reads in a
+  cycle. `slice_row_collision` maps the victim pages of the fenced ASID
+  again in other ASIDs, so their fills land in the same sets and rows, and
+  spreads the fills over the sweep and the address lookups. The exact
+  same-row cycles are counted in `unit-l2`.
+- `l1_store_stream_one_copy` reports how many of 47 other pages are still
+  in a full L1 after the stream, but does not judge it, because the
+  specification leaves the L1 replacement policy free.
+- The memory-port tests take the cycle in which a fence reaches the walker
+  pool from the fence timing table for an idle ring, and judge A/D writes
+  presented after it.
 - Top-level tests seed the design's random initial state with the test's own
   seed, and CI runs that seed alone. `make top-seeds` runs every listed test
   on other seeds, outside CI: `make top-seeds SEEDS="2001 2002"` gave 202
