@@ -239,7 +239,8 @@ typedef struct {
   int after_response;
   int worst_address;
   int worst_asid;
-  int worst_on_bus;
+  int worst_on_bus_address;
+  int worst_on_bus_asid;
 } ad_stats_t;
 
 // Writes to the PTE against the acknowledgment of its fence. Returns 1 when a
@@ -342,8 +343,10 @@ task automatic ad_slow_round(ad_edit_e edit, int unsigned offset, int unsigned h
   end else begin
     latency = int'(record.ack_cycle - record.request_cycle);
     on_bus  = check_writes_at_ack("ring_ad_write_slow_response", leaf_pte, record, stats);
-    if (on_bus) begin
-      if (latency > stats.worst_on_bus) stats.worst_on_bus = latency;
+    if (on_bus && fence.kind == FENCE_VS_ASID) begin
+      if (latency > stats.worst_on_bus_asid) stats.worst_on_bus_asid = latency;
+    end else if (on_bus) begin
+      if (latency > stats.worst_on_bus_address) stats.worst_on_bus_address = latency;
     end else if (fence.kind == FENCE_VS_ASID) begin
       if (latency > stats.worst_asid) stats.worst_asid = latency;
     end else if (latency > stats.worst_address) stats.worst_address = latency;
@@ -385,8 +388,9 @@ task automatic test_ring_ad_write_slow_response();
                AD_HOLD_CYCLES, stats.rounds, stats.on_bus, stats.after_response, stats.done, stats.failed,
                stats.withdrawn);
     else
-      $display("MEASURE make test: ring_ad_write_slow_response, write responses within %0d cycles: %0d fences, %0d with an A/D write on the bus at the pool, worst acknowledgment %0d cycles from the request for those (limit %0d)",
-               env.axi.latency_max, stats.rounds, stats.on_bus, stats.worst_on_bus, ADDRESS_BOUND);
+      $display("MEASURE make test: ring_ad_write_slow_response, write responses within %0d cycles: %0d fences, %0d with an A/D write on the bus at the pool, worst acknowledgment of those %0d cycles for address and VM-scoped types (limit %0d), %0d for the ASID type (limit %0d)",
+               env.axi.latency_max, stats.rounds, stats.on_bus, stats.worst_on_bus_address, ADDRESS_BOUND,
+               stats.worst_on_bus_asid, CONTEXT_BOUND);
     $display("MEASURE make test: ring_ad_write_slow_response, part %0d, fences with no A/D write on the bus at the pool, worst acknowledgment %0d cycles for address and VM-scoped types (limit %0d), %0d for the ASID type (limit %0d)",
              part, stats.worst_address, ADDRESS_BOUND, stats.worst_asid, CONTEXT_BOUND);
     if (stats.on_bus == 0)
