@@ -251,7 +251,7 @@ Features and checks not yet done:
   was stopped unfinished with every partition it reached proved equivalent.
   It is listed in `dv/tests/known_failures.txt`.
 
-Failing tests, each listed in `dv/tests/known_failures.txt`. They are
+Failing tests, each listed in `dv/tests/known_failures.txt`. Most are
 written to the architecture's changes to the memory port and the A/D write
 (section 4.5, the design review's row C4), which the RTL does not have yet:
 
@@ -263,6 +263,14 @@ written to the architecture's changes to the memory port and the A/D write
 - `top-default-axi_drain_same_cycle`, `top-default-axi_both_ids_draining`,
   `top-small-axi_both_ids_draining`: a marked walk waits for its read, so
   its walker takes no walk on its other ID while the read drains.
+- `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
+  bounds of 6 and 40 cycles hold, but a store that hits a D-clear entry in
+  the cycle before its page's drain is sent again (6 cycles) instead of
+  completing in that drain. The slices3 run was not made.
+- `top-default-l1_store_stream_one_copy`, `top-small-l1_store_stream_one_copy`:
+  in a store stream to a page that a full L1 holds with D clear, 38 stores
+  accepted after the slow fill was written get no hit. The test does not yet
+  tell a miss from a retry answer, and the cause is not isolated.
 
 Weaknesses found while testing:
 
