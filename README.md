@@ -268,9 +268,11 @@ written to the architecture's changes to the memory port and the A/D write
   the cycle before its page's drain is sent again (6 cycles) instead of
   completing in that drain. The slices3 run was not made.
 - `top-default-l1_store_stream_one_copy`, `top-small-l1_store_stream_one_copy`:
-  in a store stream to a page that a full L1 holds with D clear, 38 stores
-  accepted after the slow fill was written get no hit. The test does not yet
-  tell a miss from a retry answer, and the cause is not isolated.
+  in a store stream to a page that a full L1 holds with D clear, or without
+  G-stage W, 38 stores accepted after the slow fill was written are answered
+  miss and complete from the L2, with no memory read. A stream of up to 16
+  requests to a page in an L1 that is not full (`l1_store_d_clear_then_set`)
+  hits after the fill.
 
 Weaknesses found while testing:
 
