@@ -268,15 +268,28 @@ Features and checks not yet done:
 - Coverage, formal proofs (MSHR merging, acknowledgment bound) and the Spike
   cross-check are not set up. `make pnr` does not exist yet.
 
-Failing tests:
+Failing tests, each listed in `dv/tests/known_failures.txt`. Most are
+written to the architecture's changes to the memory port and the A/D write
+(section 4.5, the design review's row C4), which the RTL does not have yet:
 
-- `top-default-measure_l2_hit_slow` and `top-slices3-measure_l2_hit_slow`
-  still require exactly 7 cycles for an idle L2 hit after a D-clear or
-  G-stage-only L1 hit and at most 41 under contention. The specification
-  now gives these misses the plain-miss bounds of 6 and 40, and the default
-  build measures 6 in every idle sample, so the test fails its two idle
-  checks until its bounds follow the specification. The slices3 run was not
-  made. Both are listed in `dv/tests/known_failures.txt`.
+- `top-default-axi_sixteen_outstanding`: 8 reads outstanding at the peak
+  with every read held and every walk marked, where 16 are required.
+- `top-default-ring_ad_write_slow_response`, `top-small-ring_ad_write_slow_response`:
+  an A/D write presented on the bus before the fence reached the walker pool
+  is still waiting for its write response when the fence is acknowledged.
+- `top-default-axi_drain_same_cycle`, `top-default-axi_both_ids_draining`,
+  `top-small-axi_both_ids_draining`: a marked walk waits for its read, so
+  its walker takes no walk on its other ID while the read drains.
+- `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
+  bounds of 6 and 40 cycles hold, but a store that hits a D-clear entry in
+  the cycle before its page's drain is sent again (6 cycles) instead of
+  completing in that drain. The slices3 run was not made.
+- `top-default-l1_store_stream_one_copy`, `top-small-l1_store_stream_one_copy`:
+  in a store stream to a page that a full L1 holds with D clear, or without
+  G-stage W, 38 stores accepted after the slow fill was written are answered
+  miss and complete from the L2, with no memory read. A stream of up to 16
+  requests to a page in an L1 that is not full (`l1_store_d_clear_then_set`)
+  hits after the fill.
 
 Weaknesses found while testing:
 
@@ -336,8 +349,21 @@ Weaknesses found while testing:
   translation this way.
 - The fault-log overflow counter is driven to saturation at the top level
   only on the small build (`top-small-regs_log_saturation`, about 65,600
-  faulting walks). The random tests keep every core in one shootdown
-  domain, and only `regs_domains` splits them.
+  faulting walks). On the default build the same run passed but took 329 s
+  of CPU time (131,860 cycles), too long for CI, so it is not listed there.
+  The random tests keep every core in one shootdown domain, and only
+  `regs_domains` splits them.
+- The top level cannot see which duplicate-tag row a slice reads in a
+  cycle. `slice_row_collision` maps the victim pages of the fenced ASID
+  again in other ASIDs, so their fills land in the same sets and rows, and
+  spreads the fills over the sweep and the address lookups. The exact
+  same-row cycles are counted in `unit-l2`.
+- `l1_store_stream_one_copy` reports how many of 47 other pages are still
+  in a full L1 after the stream, but does not judge it, because the
+  specification leaves the L1 replacement policy free.
+- The memory-port tests take the cycle in which a fence reaches the walker
+  pool from the fence timing table for an idle ring, and judge A/D writes
+  presented after it.
 - Top-level tests seed the design's random initial state with the test's own
   seed, and CI runs that seed alone. `make top-seeds` runs every listed test
   on other seeds, outside CI: `make top-seeds SEEDS="2001 2002"` gave 202
