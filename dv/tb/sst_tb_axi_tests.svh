@@ -243,6 +243,22 @@ typedef struct {
   int worst_on_bus_asid;
 } ad_stats_t;
 
+function automatic string pte_writes_string(sst_pa_t pte);
+  string text;
+  string entry;
+  foreach (env.axi.write_log[w]) begin
+    sst_tb_axi_write_t write;
+    write = env.axi.write_log[w];
+    if ({write.addr[PA_W-1:3], 3'b000} != pte) continue;
+    entry = $sformatf("AW presented %0d accepted %0d, W presented %0d accepted %0d, response %0d", write.aw_present,
+                      write.aw_accept, write.w_present, write.w_accept, write.response);
+    if (text.len() == 0) text = entry;
+    else text = {text, "; ", entry};
+  end
+  if (text.len() == 0) text = "none";
+  return text;
+endfunction
+
 // Writes to the PTE against the acknowledgment of its fence. Returns 1 when a
 // write was on the bus when the fence reached the walker pool.
 function automatic bit check_writes_at_ack(string test, sst_pa_t pte, sst_tb_fence_record record,
@@ -351,8 +367,9 @@ task automatic ad_slow_round(ad_edit_e edit, int unsigned offset, int unsigned h
       if (latency > stats.worst_asid) stats.worst_asid = latency;
     end else if (latency > stats.worst_address) stats.worst_address = latency;
     if ((bounded || !on_bus) && latency > int'(bound_of(fence.kind)))
-      env.error($sformatf("ring_ad_write_slow_response: %s fence acknowledged after %0d cycles, limit %0d",
-                          fence.kind.name(), latency, bound_of(fence.kind)));
+      env.error($sformatf("ring_ad_write_slow_response: %s fence acknowledged after %0d cycles, limit %0d (issuer %0d accepted at %0d, at the pool at %0d, acknowledged at %0d; writes to the PTE: %s)",
+                          fence.kind.name(), latency, bound_of(fence.kind), record.core, record.accept_cycle,
+                          pool_arrival(record), record.ack_cycle, pte_writes_string(leaf_pte)));
   end
   ticks_releasing(hold, 1'b0, 4000);
   tick(20);
@@ -465,6 +482,8 @@ task automatic drain_round(sst_pt_space target, int unsigned delay, output int i
   acked = record.ack_cycle;
   env.axi.release_reads(id, record.ack_cycle + delay);
   drain_to(N_WALKERS - 1);
+  // the next walk may finish before the release
+  while (env.cycle < record.ack_cycle + delay) tick();
   tick(4);
   foreach (env.axi.read_log[r]) if (env.axi.read_log[r].id == id && env.axi.read_log[r].held)
     answered = env.axi.read_log[r].returned;
