@@ -274,9 +274,17 @@ written to the architecture's changes to the memory port and the A/D write
 
 - `top-default-axi_sixteen_outstanding`: 8 reads outstanding at the peak
   with every read held and every walk marked, where 16 are required.
-- `top-default-ring_ad_write_slow_response`, `top-small-ring_ad_write_slow_response`:
-  an A/D write presented on the bus before the fence reached the walker pool
-  is still waiting for its write response when the fence is acknowledged.
+- `top-default-ring_ad_write_slow_response`: an A/D write presented on the
+  bus before the fence reached the walker pool is still waiting for its write
+  response when the fence is acknowledged.
+- `top-small-ring_ad_write_slow_response`: an A/D write whose `AWVALID` first
+  rises in the cycle after the fence is at the walker pool, when its walk is
+  already marked, is presented instead of withdrawn (interface specification,
+  walker pool), and holds the fence to its write response. Seed 439: the
+  fence of issuer 1, accepted in cycle 896, is at the pool in cycle 900; the
+  write is presented in 901, answered in 1203, and the fence acknowledged in
+  1206, after 310 cycles where the limit is 64. The same happens for issuer
+  3 (accepted 1717, pool 1720, write 1721, 309 cycles).
 - `top-default-axi_drain_same_cycle`, `top-default-axi_both_ids_draining`,
   `top-small-axi_both_ids_draining`: a marked walk waits for its read, so
   its walker takes no walk on its other ID while the read drains.
