@@ -285,9 +285,15 @@ written to the architecture's changes to the memory port and the A/D write
   write is presented in 901, answered in 1203, and the fence acknowledged in
   1206, after 310 cycles where the limit is 64. The same happens for issuer
   3 (accepted 1717, pool 1720, write 1721, 309 cycles).
-- `top-default-axi_drain_same_cycle`, `top-default-axi_both_ids_draining`,
-  `top-small-axi_both_ids_draining`: a marked walk waits for its read, so
-  its walker takes no walk on its other ID while the read drains.
+- `top-default-axi_both_ids_draining`, `top-small-axi_both_ids_draining`:
+  a marked walk waits for its read, so its walker takes no walk on its other
+  ID while the read drains.
+- `top-default-axi_drain_same_cycle`: its failure on seed 443 was the test's
+  own race, now fixed: the first round checked the drained read before the
+  cycle of its release, 120 cycles after the acknowledgment, while the walk
+  on the other ID had run 8 to 55 cycles after it. The test passes on the
+  small build (seed 443, run directly); it stays listed until it has run
+  again on the default build.
 - `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
   bounds of 6 and 40 cycles hold, but a store that hits a D-clear entry in
   the cycle before its page's drain is sent again (6 cycles) instead of
