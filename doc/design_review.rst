@@ -64,21 +64,22 @@ C1   Page P sits in two L1 entries, one with D clear and       lost or duplicate
      between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit.    ``l1_store_stream_one_copy``,
      registered slow-miss vector says miss while the                                  A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
      selected entry says hit, so a store gets two                                     rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
-     responses or none, or a store stream adds copies of P.                                                                                      ``a_one_copy_after_replace``
+     responses or none, or a store stream adds copies of P.                                                                                      ``a_one_copy_after_replace``,
+                                                                                                                                                 ``top-*-l1_store_d_clear_then_set``,
+                                                                                                                                                 ``top-*-l1_store_stream_one_copy``
 C2   With hardware A/D updates disabled, a store hits an       hang                   With updates disabled a VS-stage D clear is a page         ``unit-l1``
      entry with D clear and is sent down the miss path. The                           fault on the hit channel, and a G-stage D clear takes      (``l1_store_dirty_ad_disabled``,
      walk returns D clear and the L1 sends the store again                            the miss path and completes with the guest-page fault      ``l1_ad_enable_switch_under_stores``),
      forever.                                                                         and its GPA. The slow-miss bits use the enable of the      ``top-*-regs_hw_ad_disable``,
-                                                                                      lookup cycle, and a drain uses the enable of its own       ``top-*-regs_hw_ad_switch``
-                                                                                      cycle.
+                                                                                      lookup cycle, and a drain uses the enable of its own       ``top-*-regs_hw_ad_switch``,
+                                                                                      cycle.                                                     ``top-*-l1_store_d_clear_hw_ad_off``
 C3   The ASID sweep reads a duplicate-tag row in the cycle a   data corruption,       The wrapper's contract, that a read of the row written in  ``sim-ram-macros``,
      fill writes another entry of that row in a row-wide       depending on the       its cycle returns the old contents of the whole row, is    ``sst_ram_1r1w_checker``,
      macro. If the macro returns undefined data for the whole  macro                  stated, held by the flop and macro models and asserted by  ``unit-l2``
      row, the sweep misses a covered entry and the fence is                           a bound checker. With a macro that cannot promise it, the  (``sweep_fill_same_row``,
      acknowledged with it still valid.                                                fill would yield to the read for one cycle and check its   ``va_fence_fill_same_row``,
                                                                                       epoch again. Valid bits and context tags are sampled with  ``lookup_fill_same_row``),
-                                                                                      the read.                                                  top-level: ``slice_row_collision``
-                                                                                                                                                 (not written yet)
+                                                                                      the read.                                                  ``top-*-slice_row_collision``
 C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
      on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
      page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,
