@@ -156,6 +156,7 @@ module sst_l1_array
   // A fill clears every entry that one lookup could hit together with it, so
   // the array never holds two matches for one address.
   logic [L1_ENTRIES-1:0] fill_overlap;
+  logic [L1_ENTRIES-1:0] fill_same;
   logic [L1_ENTRIES-1:0] fill_victim;
   logic [L1_ENTRIES-1:0] inval_hit;
   logic                  fill_fenced;
@@ -168,6 +169,12 @@ module sst_l1_array
           virt_q[entry] == fill_ctx.virt && s1_mode_q[entry] == fill_ctx.s1_mode &&
           g_mode_q[entry] == fill_ctx.g_mode && vmid_q[entry] == fill_ctx.vmid &&
           (asid_q[entry] == fill_ctx.asid || s1_perm_q[entry].g || fill_leaf.s1_perm.g);
+      fill_same[entry] = valid_q[entry] && vpn_q[entry] == fill_vpn &&
+          virt_q[entry] == fill_ctx.virt && s1_mode_q[entry] == fill_ctx.s1_mode &&
+          g_mode_q[entry] == fill_ctx.g_mode && vmid_q[entry] == fill_ctx.vmid &&
+          asid_q[entry] == fill_ctx.asid && level_q[entry] == fill_leaf.level &&
+          s1_level_q[entry] == fill_leaf.s1_level && ppn_q[entry] == fill_leaf.ppn &&
+          s1_perm_q[entry] == fill_leaf.s1_perm && g_perm_q[entry] == fill_leaf.g_perm;
       inval_hit[entry] = inval_valid && valid_q[entry] && sst_fence_covers(
         inval,
         cover_key(
@@ -214,7 +221,11 @@ module sst_l1_array
     end
   end
 
-  assign array_changing = (fill_valid ? fill_victim : '0) | inval_hit;
+  // A fill that writes back exactly what its victim holds leaves a lookup of
+  // that entry in the same cycle a hit. Otherwise the refill of a page under a
+  // store stream makes one store miss, and that store's own fill makes the
+  // next one miss, for as long as the stream lasts.
+  assign array_changing = (fill_valid ? fill_victim & ~fill_same : '0) | inval_hit;
 
   // ---------------------------------------------------------------------------
   // Valid bits and eviction pointer

@@ -251,6 +251,9 @@ module tb_l1
   int cover_switch_outstanding;
   int copies_max;
   bit copy_watch;
+  bit stream_watch;
+  longint stream_fill_cycle;
+  int stream_late;
   int dirty_pages[2];
   int cover_plain_drain_join;
   sst_fault_e plain_join_verdict;
@@ -1613,6 +1616,17 @@ module tb_l1
     return count;
   endfunction
 
+  // Stores of a stream whose request cycle follows the first completion
+  // must hit, because the page is filled with D set by then.
+  task automatic watch_stream();
+    if (!stream_watch) return;
+    if (l1_core_cpl_valid && stream_fill_cycle < 0) stream_fill_cycle = cycle;
+    if (l1_core_rsp_valid && l1_core_rsp.status != LOOKUP_HIT && stream_fill_cycle >= 0
+        && cycle - 1 > stream_fill_cycle) begin
+      stream_late++;
+    end
+  endtask
+
   task automatic check_copies();
     if (dut.u_array.fill_valid && dut.u_array.fill_in_place) cover_in_place++;
     if (!copy_watch) return;
@@ -1652,6 +1666,7 @@ module tb_l1
       check_presentations();
       check_bounds();
       check_copies();
+      watch_stream();
       pending_q = pending_now;
       plan_next();
     end
@@ -2391,6 +2406,28 @@ module tb_l1
                  cover_in_place - reached_place, copies_max);
       end
       copy_watch = 1'b0;
+
+      // One store per cycle to a page held with D clear. The first fill sets
+      // D, and a refill of the page that writes the same entry again must not
+      // turn a later store of the stream into a miss.
+      set_quiet_slices();
+      stream_late = 0;
+      foreach (dirty_pages[page]) begin
+        reset_dirty(dirty_pages[page]);
+        stream_fill_cycle = -1;
+        stream_watch      = 1'b1;
+        repeat (60) directed_q.push_back(request_to(dirty_pages[page], 0, ACCESS_STORE, PRIV_S));
+        wait_idle(600);
+        stream_watch = 1'b0;
+        if (stream_fill_cycle < 0) fail("store stream never completed a miss");
+      end
+      if (stream_late != 0) begin
+        $display("DIRECTED l1_store_stream_hits_after_fill: FAIL, %0d stores after the fill not hits",
+                 stream_late);
+        case_failures++;
+      end else begin
+        $display("DIRECTED l1_store_stream_hits_after_fill: ok");
+      end
     end
 
     // A/D clear with hardware update disabled
