@@ -169,12 +169,9 @@ module sst_l1_array
           virt_q[entry] == fill_ctx.virt && s1_mode_q[entry] == fill_ctx.s1_mode &&
           g_mode_q[entry] == fill_ctx.g_mode && vmid_q[entry] == fill_ctx.vmid &&
           (asid_q[entry] == fill_ctx.asid || s1_perm_q[entry].g || fill_leaf.s1_perm.g);
-      fill_same[entry] = valid_q[entry] && vpn_q[entry] == fill_vpn &&
-          virt_q[entry] == fill_ctx.virt && s1_mode_q[entry] == fill_ctx.s1_mode &&
-          g_mode_q[entry] == fill_ctx.g_mode && vmid_q[entry] == fill_ctx.vmid &&
-          asid_q[entry] == fill_ctx.asid && level_q[entry] == fill_leaf.level &&
-          s1_level_q[entry] == fill_leaf.s1_level && ppn_q[entry] == fill_leaf.ppn &&
-          s1_perm_q[entry] == fill_leaf.s1_perm && g_perm_q[entry] == fill_leaf.g_perm;
+      fill_same[entry] = fill_overlap[entry] && level_q[entry] == fill_leaf.level &&
+          s1_level_q[entry] == fill_leaf.s1_level && s1_perm_q[entry] == fill_leaf.s1_perm &&
+          g_perm_q[entry] == fill_leaf.g_perm;
       inval_hit[entry] = inval_valid && valid_q[entry] && sst_fence_covers(
         inval,
         cover_key(
@@ -221,10 +218,12 @@ module sst_l1_array
     end
   end
 
-  // A fill that writes back exactly what its victim holds leaves a lookup of
-  // that entry in the same cycle a hit. Otherwise the refill of a page under a
-  // store stream makes one store miss, and that store's own fill makes the
-  // next one miss, for as long as the stream lasts.
+  // A fill that keeps its victim's page, sizes and permissions leaves a lookup
+  // of that entry in the same cycle a hit, because the registered hit and
+  // slow vectors still hold. The response then reads the new PPN, which is as
+  // current as the old one. Otherwise the refill of a page under a store
+  // stream makes one store miss, and that store's own fill makes the next one
+  // miss, for as long as the stream lasts.
   assign array_changing = (fill_valid ? fill_victim & ~fill_same : '0) | inval_hit;
 
   // ---------------------------------------------------------------------------
