@@ -755,6 +755,14 @@ Requests that meet
 The outcome of requests that meet on one resource is listed below. Where the
 order is free, either order gives a result that the rules above allow.
 
+An L1 drains one landed response per cycle. The drain cycle of a response is
+the cycle in which it is taken from its landing register (cycle 5 of the idle
+L2 hit). Its fill is written into the array at the end of that cycle, and its
+completion is presented in the next cycle. A lookup therefore sees the fill
+from the cycle in which the completion is presented, and a request joins the
+drain when its response cycle is the drain cycle (it is accepted two cycles
+before the completion).
+
 ====================================================  ==========================================================
 Case                                                  Outcome
 ====================================================  ==========================================================
@@ -787,9 +795,13 @@ cycle a fill writes another entry of its row          and not the new entry, whi
                                                       every active message
 two fills of one superpage from different 4 KiB       both may be installed; they hold the same translation
 misses
-L1 lookup in the cycle a fill is written              the lookup may miss and is sent to the L2 again
-store to a D-clear L1 entry in the cycle a fill of    the store is taken as a plain miss, and the array
-the same page is written                              keeps one entry for the page
+L1 lookup in the drain cycle of a fill                a hit on the entry that the fill writes is dropped,
+                                                      and the request is sent to the L2 as a plain miss,
+                                                      unless the fill keeps that entry's page, page sizes
+                                                      and permissions. Such a hit stands and may be
+                                                      answered with the fill's PPN.
+store to a D-clear L1 entry in the drain cycle of a   the store is taken as a plain miss, and the array
+fill of the same page that sets D                     keeps one entry for the page
 walker accesses on one AXI ID                         never more than one outstanding per ID; each walker owns
                                                       two IDs, and every access of one walk, the exclusive
                                                       pair included, uses one of them

@@ -1048,11 +1048,16 @@ module sst_tb_tests
   endtask
 
   // A second store to the page follows the first slow miss by a swept gap.
-  // Where its response cycle is the drain cycle of that miss entry, it must
-  // complete in that drain, and once the fill is written it must hit.
+  // The drain is made one cycle before the completion is presented. A store
+  // whose response cycle is the drain cycle must complete in that drain, one
+  // whose request cycle is the drain cycle is a plain miss, and one accepted
+  // once the fill is written must hit.
   localparam int unsigned JOIN_GAP_FIRST = 2;
   localparam int unsigned JOIN_GAP_LAST  = 9;
   localparam int unsigned JOIN_ROUNDS    = 2;
+
+  // the completion leaves the L1 from flops, one cycle after its drain
+  localparam longint DRAIN_TO_COMPLETION = 1;
 
   task automatic slow_drain_join(slow_kind_e kind);
     string         label;
@@ -1060,8 +1065,10 @@ module sst_tb_tests
     sst_tb_request first [$];
     sst_tb_request second [$];
     int            joined[$];
+    int            met[$];
     int            after[$];
     int            late;
+    int            met_wrong;
     int            missed_after;
     int unsigned   count;
     label = kind == SLOW_D_CLEAR ? "D clear" : "G-stage only";
@@ -1103,28 +1110,38 @@ module sst_tb_tests
       second.push_back(two);
     end
 
-    // gap measured from the second store to the drain of the first
+    // gap measured from the second store to the completion of the first
     late         = 0;
+    met_wrong    = 0;
     missed_after = 0;
     foreach (first[i]) begin
       longint gap;
       gap = first[i].finish_cycle - second[i].accept_cycle;
-      if (gap == 1) begin
+      if (gap == DRAIN_TO_COMPLETION + 1) begin
         joined.push_back(int'(second[i].finish_cycle - second[i].accept_cycle));
         if (!second[i].missed || second[i].finish_cycle != first[i].finish_cycle) late++;
-      end else if (gap < 0) begin
+      end else if (gap == DRAIN_TO_COMPLETION) begin
+        met.push_back(int'(second[i].finish_cycle - second[i].accept_cycle));
+        if (!second[i].missed || second[i].finish_cycle <= first[i].finish_cycle) met_wrong++;
+      end else if (gap < DRAIN_TO_COMPLETION) begin
         after.push_back(int'(gap));
         if (second[i].status != LOOKUP_HIT) missed_after++;
       end
     end
     $display("MEASURE make test: slow hit (%s) joining a miss entry in its drain cycle, %0d samples, latency min %0d max %0d, %0d not completed in that drain (required: completed in that drain)",
              label, joined.size(), min_of(joined), max_of(joined), late);
+    $display("MEASURE make test: slow hit (%s) looked up in the drain cycle of its page, %0d samples, latency min %0d max %0d, %0d not plain misses (required: a plain miss completed after that drain)",
+             label, met.size(), min_of(met), max_of(met), met_wrong);
     $display("MEASURE make test: store after the slow fill of its page (%s) was written, %0d samples, %0d not hits",
              label, after.size(), missed_after);
     if (joined.size() == 0) env.error($sformatf("measure_l2_hit_slow: no %s store met the drain cycle", label));
     if (late != 0)
       env.error($sformatf("measure_l2_hit_slow: %0d %s stores joining in the drain cycle did not complete in that drain",
                           late, label));
+    if (met.size() == 0) env.error($sformatf("measure_l2_hit_slow: no %s store looked up in the drain cycle", label));
+    if (met_wrong != 0)
+      env.error($sformatf("measure_l2_hit_slow: %0d %s stores looked up in the drain cycle were not plain misses",
+                          met_wrong, label));
     if (after.size() == 0) env.error($sformatf("measure_l2_hit_slow: no %s store followed a written fill", label));
     if (missed_after != 0)
       env.error($sformatf("measure_l2_hit_slow: %0d %s stores missed after the fill of their page was written",
