@@ -61,10 +61,11 @@ S6   Round-robin slot admission lets an address fence take     missed target    
      about 73 cycles.                                                                 robin within one cycle.
 C1   Page P sits in two L1 entries, one with D clear and       lost or duplicate      The slow-miss bits are computed per entry beside the       ``unit-l1``
      one with D set, or a drain rewrites the hit entry         response               tag compare and selected by the same hit vector as the     (``l1_store_dirty_drain_in_request``,
-     between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit.    ``l1_store_stream_one_copy``,
-     registered slow-miss vector says miss while the                                  A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
-     selected entry says hit, so a store gets two                                     rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
-     responses or none, or a store stream adds copies of P.                                                                                      ``a_one_copy_after_replace``,
+     between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit,    ``l1_store_stream_one_copy``,
+     registered slow-miss vector says miss while the                                  unless it keeps the entry's page, sizes and permissions.   ``l1_store_stream_hits_after_fill``,
+     selected entry says hit, so a store gets two                                     A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
+     responses or none, or a store stream adds copies of P.                           rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
+                                                                                                                                                 ``a_one_copy_after_replace``,
                                                                                                                                                  ``top-*-l1_store_d_clear_then_set``,
                                                                                                                                                  ``top-*-l1_store_stream_one_copy``
 C2   With hardware A/D updates disabled, a store hits an       hang                   With updates disabled a VS-stage D clear is a page         ``unit-l1``

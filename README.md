@@ -275,7 +275,7 @@ OpenSTA timing models of the unit (`write_timing_model`, slow and fast), and
 | ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
 | axi | 9504 | 1501.4 | 0 | 931.1 | 1894.0 | 531.5 | - | -2.8 fast | `synth-axi` |
 | xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
-| l1 | 69472 | 9520.7 | 0 | 274.9 | 663.6 | 299.1 | - | 36.2 fast | `synth-l1` |
+| l1 | 70820 | 9695.6 | 0 | 274.9 | 731.2 | 304.3 | - | 36.7 fast | `synth-l1` |
 | pool | 187945 | 28048.7 | 0 | 609.4 | 676.6 | 591.6 | - | 24.4 slow | `synth-pool` |
 | slice | 285207 | 49425.1 | 112 | 446.8 | 389.4 | 602.9 | - | 19.8 fast | `synth-slice` |
 
@@ -386,24 +386,6 @@ Failing tests, each listed in `dv/tests/known_failures.txt`:
   test's own race, since fixed (the first round checked the drained read
   before its release). It passes on the small build when run directly and
   stays listed until it has run again on the default build.
-- `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
-  bounds of 6 and 40 cycles hold, and only the drain-join check fails. Its
-  samples place the second store in the drain cycle itself, where the drain
-  rewrites the entry that store hit, and the specification's table of
-  requests that meet takes such a store as a plain miss (it completes 6
-  cycles after its request). The unit test `l1_slow_join_in_drain` shows a
-  store one cycle earlier joining and completing in the drain. The top-level
-  check is to be moved to that cycle.
-- `top-default-l1_store_stream_one_copy`, `top-small-l1_store_stream_one_copy`:
-  in a store stream to a page held with D clear, or without G-stage W, 38
-  of 200 stores after the slow fill miss and complete from the L2, with no
-  memory read. The store that looks up in the cycle a fill of its page is
-  written is a plain miss, as the specification allows, and its own fill
-  rewrites the entry with the same contents in the cycle of the next store,
-  so one store per L2 round trip misses for as long as the stream lasts. A
-  fix that keeps a lookup hit when a fill writes back what the entry already
-  holds passes both tests and `unit-l1`, but adds 48 entry compares to each
-  L1 and has not been synthesized, so it is not in this release.
 
 Weaknesses found while testing:
 
@@ -415,15 +397,17 @@ Weaknesses found while testing:
   a store's walk on a leaf with only D clear, receives it too. A waiter that
   needs the update but was merged into a walk that returned the leaf gets the
   guest-page fault of its access when the G stage denies that access, even
-  where its own walk would report the implicit fault. The fix is in the L1,
-  which would have to check each waiter's first stage and A/D need against
-  the walk's fault. Every answer is a fault of the right request, never a
-  translation, so no access is let through.
+  where its own walk would report the implicit fault. The L1 cannot apply
+  the order alone, because the walk result carries no first-stage leaf with
+  an implicit fault and does not say whether the walk checked the implicit
+  write. The fix needs both in the walk result of the walker pool and a
+  check of each waiter in the L1 drain. Every answer is a fault of the right
+  request, never a translation, so no access is let through.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
   such PTEs with A and D as built (`doc/spike.rst`).
-- L1 size: one L1 synthesizes to 69,472 cells (`synth-l1`, 70,258 before).
+- L1 size: one L1 synthesizes to 70,820 cells (`synth-l1`).
   The 48 entries with their compares make up most of it. Each L1 also holds
   its own copy of the 16 fence descriptors of its ring node (1,748 flops),
   which the two L1s of a core could share.
