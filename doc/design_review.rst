@@ -81,10 +81,10 @@ C3   The ASID sweep reads a duplicate-tag row in the cycle a   data corruption, 
                                                                                       epoch again. Valid bits and context tags are sampled with  ``lookup_fill_same_row``),
                                                                                       the read.                                                  ``top-*-slice_row_collision``
 C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
-     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
-     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,
-     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  drains),
-     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi``,
+     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, write due in
+     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      the arrival cycle, mark between
+     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  exclusive read and write, drains),
+     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi`` (mark in the grant cycle),
      EXOKAY, because nothing stored to the PTE itself.                                walk waiting on a read returns at once, and the read       ``top-*-ring_ad_write_slow_response``,
                                                                                       drains on the walker's other ID.                           ``top-*-axi_sixteen_outstanding``
 ===  ========================================================  =====================  =========================================================  ==============================

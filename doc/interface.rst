@@ -204,7 +204,7 @@ Unit port budget
 
 Units are synthesized and timed one at a time, so every port between units
 also carries a budget. A signal that leaves a flop, or a flop and one gate,
-gives its driving unit 30 % of the period and its receiving unit 70 %. Two
+gives its driving unit 30 % of the period and its receiving unit 70 %. Four
 paths cross a unit within one cycle by design, and their budgets are split
 along the path as the table below gives. No other path may pass from an input
 of a unit to one of its outputs in the same cycle, and the top holds no logic
@@ -218,18 +218,21 @@ request ready comes from its AR buffer count alone. The AR buffer holds two
 reads per walker and the write slots one write per walker, so the ready is
 high whenever a walker presents a request. The memory port registers R and B
 before the walker pool, which adds one cycle to every walk access. The
-cancel, held and withdrawn signals between the pool and the port all leave
-flops. Minimum
-delays are 1.5 % on unit inputs (the fastest clock-to-q of the library) and
-0 % on unit outputs, because both ends are flops of the block.
+cancel, held and withdrawn signals between the pool and the port leave
+flops. The mark (``pool_axi_mark``) is decoded from the ring message in the
+cycle it reaches the walker pool and stops a write at the port in that
+cycle (see Memory port). Minimum delays are 1.5 % on unit inputs (the
+fastest clock-to-q of the library) and 0 % on unit outputs, because both
+ends are flops of the block.
 
 ==========================================  ========  ========  ========
-Path                                        Driver    Crossbar  Receiver
+Path                                        Driver    Crossed   Receiver
 ==========================================  ========  ========  ========
 flop-driven port between two units          30 %      n/a       70 %
 new miss: L1 to crossbar to slice           30 %      45 %      25 %
 grant: L1 request to crossbar to L1         30 %      45 %      25 %
 response: slice to crossbar to L1 landing   30 %      35 %      35 %
+mark: ring to walker pool to memory port    30 %      35 %      35 %
 ==========================================  ========  ========  ========
 
 The new-miss path is cycle 1 of the idle L2 hit (see Latency), in which the
@@ -842,17 +845,26 @@ A/D writes
 
 A marked walk issues no A/D write. The port keeps each walker's write in a
 slot until AW and W are both free, and then presents ``AWVALID`` and
-``WVALID`` in the same cycle. A write whose walk is marked before it is
-presented is withdrawn from its slot, and the walk returns dropped. A write
-that is already presented cannot be withdrawn, because AXI does not allow a
-valid to fall before its handshake. In that case the walk waits for the write
-response and then returns dropped, and the walker-pool node holds its done
-for every message that marked the walk until that response has reached the
-pool. This is the one case in which memory traffic delays an acknowledgment.
-Without it the write could land after the acknowledgment through a mapping
-or permission that the fence revoked (a G-stage write protection for dirty
-logging, or a page-table page that software copied and remapped), where no
-store to the PTE itself breaks the reservation.
+``WVALID`` in the same cycle. The walker pool passes the marks of a message
+to the port in the cycle the message arrives, and a write is presented only
+if its walk was not marked in an earlier cycle. For a message that reaches
+the walker pool in cycle *t*, a write of a walk that it marks is handled as
+follows:
+
+- If its ``AWVALID`` was first high in cycle *t* or earlier, the write is on
+  the bus and cannot be withdrawn, because AXI does not allow a valid to fall
+  before its handshake. The walk waits for the write response and then
+  returns dropped, and the walker-pool node holds its done for the message
+  until that response has reached the pool.
+- Otherwise the write is never presented. It is withdrawn from its slot, and
+  the walk returns dropped without delaying the done.
+
+Holding the done for a write on the bus is the one case in which memory
+traffic delays an acknowledgment. Without it the write could land after the
+acknowledgment through a mapping or permission that the fence revoked (a
+G-stage write protection for dirty logging, or a page-table page that
+software copied and remapped), where no store to the PTE itself breaks the
+reservation.
 
 The walker-pool done follows the message by two cycles when no write holds
 it. A held done follows in the second cycle after the B handshake of the last

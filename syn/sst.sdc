@@ -78,6 +78,12 @@ port_delays out xbar_l1_req_ready 0.25 0.00
 port_delays in  xbar_l1_land*     0.65 0.015
 port_delays out xbar_l1_land*     0.35 0.00
 
+# A message leaves a ring flop, the walker pool marks the walks it covers,
+# and the memory port keeps a marked walk's write off the bus in the same
+# cycle. The ring gets 30 %, the pool 35 % and the port 35 %.
+port_delays out pool_axi_mark     0.35 0.00
+port_delays in  pool_axi_mark     0.65 0.015
+
 # -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------

@@ -20,6 +20,7 @@ module sst_axi_port
     output sst_mem_wr_rsp_t axi_pool_wr,
 
     // write withdrawal
+    input  logic [N_WALKERS-1:0] pool_axi_mark,
     input  logic [N_WALKERS-1:0] pool_axi_cancel,
     output logic [N_WALKERS-1:0] axi_pool_wr_held,
     output logic [N_WALKERS-1:0] axi_pool_wr_withdrawn,
@@ -188,6 +189,8 @@ module sst_axi_port
   logic                           slot_grant_valid;
   logic                           aw_free;
   logic                           w_free;
+  logic                           dispatch_ready;
+  logic                           grant_marked;
   logic                           dispatch;
   sst_axi_write_t                 dispatch_write;
 
@@ -217,10 +220,15 @@ module sst_axi_port
       .grant_valid(slot_grant_valid)
   );
 
-  assign aw_free       = !m_axi_awvalid || m_axi_awready;
-  assign w_free        = !m_axi_wvalid || m_axi_wready;
-  assign dispatch      = active_q && slot_grant_valid && aw_free && w_free;
-  assign slot_dispatch = dispatch ? slot_grant : '0;
+  // A walk's cancel follows its mark by one cycle. A write granted in the
+  // cycle its walk is marked is kept in its slot and withdrawn in the next
+  // one, because on the bus it could no longer be withdrawn.
+  assign aw_free        = !m_axi_awvalid || m_axi_awready;
+  assign w_free         = !m_axi_wvalid || m_axi_wready;
+  assign dispatch_ready = active_q && slot_grant_valid && aw_free && w_free;
+  assign grant_marked   = |(slot_grant & pool_axi_mark);
+  assign dispatch       = dispatch_ready && !grant_marked;
+  assign slot_dispatch  = dispatch ? slot_grant : '0;
 
   always_comb begin
     dispatch_write = '0;
@@ -255,8 +263,10 @@ module sst_axi_port
     end
   end
 
+  // The payload loads without the mark, to keep the mark off its enables.
+  // A load that the mark then blocks leaves AWVALID and WVALID low.
   always_ff @(posedge clk) begin
-    if (dispatch) begin
+    if (dispatch_ready) begin
       aw_id_q   <= dispatch_write.id;
       aw_addr_q <= dispatch_write.addr;
       w_data_q  <= dispatch_write.data;

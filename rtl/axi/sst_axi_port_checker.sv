@@ -19,6 +19,7 @@ module sst_axi_port_checker
     input sst_mem_rd_rsp_t                    axi_pool_rd,
     input logic                               axi_pool_wr_valid,
     input sst_mem_wr_rsp_t                    axi_pool_wr,
+    input logic            [   N_WALKERS-1:0] pool_axi_mark,
     input logic            [   N_WALKERS-1:0] pool_axi_cancel,
     input logic            [   N_WALKERS-1:0] axi_pool_wr_held,
     input logic            [   N_WALKERS-1:0] axi_pool_wr_withdrawn,
@@ -323,17 +324,21 @@ module sst_axi_port_checker
   // Write withdrawal
   // ---------------------------------------------------------------------------
   // A queued write of a cancelled walker is withdrawn the next cycle, and a
-  // write is presented only when it was not cancelled in the cycle before.
+  // write is presented only when it was neither marked nor cancelled in the
+  // cycle before.
   logic [N_WALKERS-1:0] withdraw_due_q;
   logic [N_WALKERS-1:0] cancel_q;
+  logic [N_WALKERS-1:0] mark_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       withdraw_due_q <= '0;
       cancel_q       <= '0;
+      mark_q         <= '0;
     end else begin
       withdraw_due_q <= queued_q & pool_axi_cancel & ~present_now;
       cancel_q       <= pool_axi_cancel;
+      mark_q         <= pool_axi_mark;
     end
   end
 
@@ -343,7 +348,8 @@ module sst_axi_port_checker
 
     a_present_queued :
     assert property (@(posedge clk) disable iff (!rst_n)
-      present_now[walker] |-> queued_q[walker] && !cancel_q[walker] && !withdrawn[walker]);
+      present_now[walker] |-> queued_q[walker] && !cancel_q[walker] && !mark_q[walker]
+                              && !withdrawn[walker]);
 
     a_held_rule :
     assert property (@(posedge clk) disable iff (!rst_n) axi_pool_wr_held[walker] == held_expected[walker]);
@@ -504,6 +510,7 @@ bind sst_axi_port sst_axi_port_checker #(
     .axi_pool_rd          (axi_pool_rd),
     .axi_pool_wr_valid    (axi_pool_wr_valid),
     .axi_pool_wr          (axi_pool_wr),
+    .pool_axi_mark        (pool_axi_mark),
     .pool_axi_cancel      (pool_axi_cancel),
     .axi_pool_wr_held     (axi_pool_wr_held),
     .axi_pool_wr_withdrawn(axi_pool_wr_withdrawn),

@@ -305,6 +305,7 @@ module sst_top
   sst_mem_rd_rsp_t axi_pool_rd;
   logic            axi_pool_wr_valid;
   sst_mem_wr_rsp_t axi_pool_wr;
+  logic            [N_WALKERS-1:0] pool_axi_mark;
   logic            [N_WALKERS-1:0] pool_axi_cancel;
   logic            [N_WALKERS-1:0] axi_pool_wr_held;
   logic            [N_WALKERS-1:0] axi_pool_wr_withdrawn;
@@ -328,6 +329,7 @@ module sst_top
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
     .axi_pool_wr           (axi_pool_wr),
+    .pool_axi_mark         (pool_axi_mark),
     .pool_axi_cancel       (pool_axi_cancel),
     .axi_pool_wr_held      (axi_pool_wr_held),
     .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),
@@ -354,6 +356,7 @@ module sst_top
     .axi_pool_rd        (axi_pool_rd),
     .axi_pool_wr_valid  (axi_pool_wr_valid),
     .axi_pool_wr        (axi_pool_wr),
+    .pool_axi_mark      (pool_axi_mark),
     .pool_axi_cancel    (pool_axi_cancel),
     .axi_pool_wr_held   (axi_pool_wr_held),
     .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),

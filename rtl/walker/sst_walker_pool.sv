@@ -39,6 +39,7 @@ module sst_walker_pool
     /* verilator lint_on UNUSEDSIGNAL */
 
     // write withdrawal
+    output logic [N_WALKERS-1:0] pool_axi_mark,
     output logic [N_WALKERS-1:0] pool_axi_cancel,
     input  logic [N_WALKERS-1:0] axi_pool_wr_held,
     input  logic [N_WALKERS-1:0] axi_pool_wr_withdrawn,
@@ -220,9 +221,9 @@ module sst_walker_pool
   assign step_marked = ctx_marked | ctx_mark_held;
 
   // Done is decided in the cycle after the arrival, when the memory port has
-  // seen the marks. A write that the port had already put on the bus by then
-  // cannot be withdrawn, so done waits for its response. A write still in the
-  // port is withdrawn in that cycle instead.
+  // seen the marks. A write that was on the bus in the arrival cycle cannot
+  // be withdrawn, so done waits for its response. A write still in the port
+  // is withdrawn in that cycle instead.
   logic                                msg_valid_q;
   logic [CORE_ID_W-1:0]                msg_issuer_q;
   logic [N_WALKERS-1:0]                msg_cover_q;
@@ -542,7 +543,10 @@ module sst_walker_pool
   assign pool_axi_req       = req_q;
 
   // The port withdraws a queued write of a marked walk. Only the walk that
-  // issued a write can be waiting on it, so the mark alone is enough.
+  // issued a write can be waiting on it, so the mark alone is enough. The
+  // marks of the arrival cycle go to the port as well, where they keep a
+  // write off the bus until its cancel is seen.
+  assign pool_axi_mark      = ctx_mark_held;
   assign pool_axi_cancel    = ctx_marked;
 
   // ---------------------------------------------------------------------------
