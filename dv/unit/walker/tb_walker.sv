@@ -2158,6 +2158,7 @@ module tb_walker
     end
     send_message(fence_of(FENCE_G_GPA, 1, 5, 0, leaf_table), 9);
     if (!race_pending) $fatal(1, "G leaf read returned before the message");
+    hold_read[race_id] = 0;
     wait_idle();
     retire(9);
     race_addr = 0;
@@ -2178,17 +2179,22 @@ module tb_walker
     $display("  G read in flight over the GPA message: walk dropped, table page not inserted");
   endtask
 
-  // G leaf read of the watched address in flight
+  // G leaf read of the watched address in flight. It is held from its
+  // acceptance until the test releases it, because a random latency could
+  // return it before the message arrives.
   addr_t race_addr;
   bit    race_seen;
   bit    race_pending;
+  int    race_id;
 
   always @(posedge clk) begin
     if (pool_axi_req_valid && axi_pool_req_ready && race_addr != 0 && addr_t'(pool_axi_req.addr) == race_addr) begin
-      race_seen    = 1;
-      race_pending = 1;
+      race_seen          = 1;
+      race_pending       = 1;
+      race_id            = id_of(pool_axi_req);
+      hold_read[race_id] = 1;
     end
-    if (axi_pool_rd_valid) race_pending = 0;
+    if (axi_pool_rd_valid && race_pending && int'({axi_pool_rd.bank, axi_pool_rd.walker}) == race_id) race_pending = 0;
   end
 
   // ---------------------------------------------------------------------------
