@@ -80,6 +80,7 @@ module tb_axi_env
   logic            [    AXI_ID_W-1:0] seen_bid;
   logic            [             1:0] seen_bresp;
 
+  logic            [   N_WALKERS-1:0] mark;
   logic            [   N_WALKERS-1:0] cancel;
   logic            [   N_WALKERS-1:0] wr_held;
   logic            [   N_WALKERS-1:0] wr_withdrawn;
@@ -96,6 +97,7 @@ module tb_axi_env
       .axi_pool_rd          (axi_pool_rd),
       .axi_pool_wr_valid    (axi_pool_wr_valid),
       .axi_pool_wr          (axi_pool_wr),
+      .pool_axi_mark        (mark),
       .pool_axi_cancel      (cancel),
       .axi_pool_wr_held     (wr_held),
       .axi_pool_wr_withdrawn(wr_withdrawn),
@@ -168,6 +170,7 @@ module tb_axi_env
   logic     [63:0] expected_w  [        $];
   slot_t           slot        [N_WALKERS];
   logic            withdraw_due[N_WALKERS];
+  logic            marked_before[N_WALKERS];
   logic            aw_was_held;
   logic            w_was_held;
 
@@ -247,6 +250,7 @@ module tb_axi_env
   int unsigned count_withdrawn;
   int unsigned count_cancel_presented;
   int unsigned count_cancel_reads;
+  int unsigned count_mark_blocked;
   int unsigned count_reset_both_banks;
   int unsigned count_first_after_reset;
   int unsigned most_ar_waiting;
@@ -316,9 +320,11 @@ module tb_axi_env
       excl_tries[lane] = 0;
     end
     for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
-      slot[walker].state   = SLOT_EMPTY;
-      withdraw_due[walker] = 1'b0;
+      slot[walker].state    = SLOT_EMPTY;
+      withdraw_due[walker]  = 1'b0;
+      marked_before[walker] = 1'b0;
     end
+    mark               = '0;
     cancel             = '0;
     aw_was_held        = 1'b0;
     w_was_held         = 1'b0;
@@ -439,21 +445,34 @@ module tb_axi_env
     pool_accepted = 1'b1;
   endtask
 
-  // The pool cancels a walker when its walk is marked and keeps the cancel
-  // until the walk has ended. Here a cancel lasts until the walker's write
-  // has been answered or withdrawn, or a few cycles when it has none.
+  // The pool marks a walk for one cycle when a message arrives, and cancels
+  // its walker from the next cycle until the walk has ended. Here a cancel
+  // lasts until the walker's write has been answered or withdrawn, or a few
+  // cycles when it has none. Half of the cancels come without the mark
+  // ahead of them, and a walker already cancelled may be marked again.
   int unsigned cancel_left[N_WALKERS];
 
   task automatic drive_cancel();
+    logic [N_WALKERS-1:0] marked;
+    marked = mark;
+    mark   = '0;
     for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
-      if (cancel[walker]) begin
-        if (slot[walker].state == SLOT_EMPTY && cancel_left[walker] == 0) cancel[walker] = 1'b0;
-        else if (cancel_left[walker] > 0) cancel_left[walker]--;
-      end else if ($urandom_range(0, 999) < cancel_odds) begin
+      if (marked[walker] && !cancel[walker]) begin
         cancel[walker]      = 1'b1;
         cancel_left[walker] = $urandom_range(1, 6);
+      end else if (cancel[walker]) begin
+        if (slot[walker].state == SLOT_EMPTY && cancel_left[walker] == 0) cancel[walker] = 1'b0;
+        else if (cancel_left[walker] > 0) cancel_left[walker]--;
+        if ($urandom_range(0, 999) < cancel_odds) mark[walker] = 1'b1;
+      end else if ($urandom_range(0, 999) < cancel_odds) begin
         if (slot[walker].state == SLOT_PRESENTED) count_cancel_presented++;
         if (slot[walker].state == SLOT_EMPTY) count_cancel_reads++;
+        if ($urandom_range(0, 1) == 0) begin
+          mark[walker] = 1'b1;
+        end else begin
+          cancel[walker]      = 1'b1;
+          cancel_left[walker] = $urandom_range(1, 6);
+        end
       end
     end
   endtask
@@ -614,6 +633,9 @@ module tb_axi_env
       write_walker = int'(awid[WALKER_ID_W-1:0]);
       if (write_walker >= N_WALKERS || slot[write_walker].state != SLOT_QUEUED)
         $fatal(1, "axi W=%0d: AW id %h presented with no write queued", N_WALKERS, awid);
+      if (marked_before[write_walker])
+        $fatal(1, "axi W=%0d: write of walker %0d presented in the cycle after its mark", N_WALKERS,
+               write_walker);
       if (awid !== slot[write_walker].id || awaddr !== slot[write_walker].addr
           || wdata !== slot[write_walker].data) begin
         $fatal(1, "axi W=%0d: write id %h addr %h data %h, expected %h %h %h", N_WALKERS, awid,
@@ -783,6 +805,22 @@ module tb_axi_env
                              && slot[walker].accepted < cycle;
     end
 
+    // A mark on the only write the port could present now, with AW and W
+    // free, is the case that must keep the write off the bus.
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      logic alone;
+      alone = 1'b1;
+      for (int unsigned other = 0; other < N_WALKERS; other++) begin
+        if (other != walker && slot[other].state == SLOT_QUEUED && slot[other].accepted < cycle && !cancel[other])
+          alone = 1'b0;
+      end
+      if (mark[walker] && !cancel[walker] && slot[walker].state == SLOT_QUEUED && slot[walker].accepted < cycle
+          && alone && (!awvalid || awready) && (!wvalid || wready)) begin
+        count_mark_blocked++;
+      end
+      marked_before[walker] = mark[walker];
+    end
+
     seen_rvalid = rvalid;
     seen_rid    = rid;
     seen_rdata  = rdata;
@@ -910,6 +948,7 @@ module tb_axi_env
     awready                    = 1'b0;
     wready                     = 1'b0;
     pool_axi_req               = '0;
+    mark                       = '0;
     cancel                     = '0;
     count_reads                = 0;
     count_excl_reads           = 0;
@@ -927,6 +966,7 @@ module tb_axi_env
     count_withdrawn            = 0;
     count_cancel_presented     = 0;
     count_cancel_reads         = 0;
+    count_mark_blocked         = 0;
     count_reset_both_banks     = 0;
     count_first_after_reset    = 0;
     most_ar_waiting            = 0;
@@ -1002,7 +1042,7 @@ module tb_axi_env
     end
     if (count_both_banks == 0 || count_r_with_other_request == 0 || count_r_with_other_b == 0)
       $fatal(1, "axi W=%0d: a walker never used both IDs at once", N_WALKERS);
-    if (count_withdrawn == 0 || count_cancel_presented == 0 || count_cancel_reads == 0)
+    if (count_withdrawn == 0 || count_cancel_presented == 0 || count_cancel_reads == 0 || count_mark_blocked == 0)
       $fatal(1, "axi W=%0d: a cancel case was never reached", N_WALKERS);
     if (count_reset_both_banks == 0 || count_first_after_reset != 2)
       $fatal(
@@ -1038,6 +1078,8 @@ module tb_axi_env
     $display(
         "axi W=%0d: %0d writes withdrawn, %0d cancels after presentation, %0d cancels with no write",
         N_WALKERS, count_withdrawn, count_cancel_presented, count_cancel_reads);
+    $display("axi W=%0d: %0d marks on the one write the port could present, with AW and W free",
+             N_WALKERS, count_mark_blocked);
     $display(
         "axi W=%0d: stalls W %0d reads %0d passed, AW %0d reads %0d passed, AR %0d writes %0d passed",
         N_WALKERS, count_stall_reads[PHASE_W_STALL], count_stall_passed[PHASE_W_STALL],

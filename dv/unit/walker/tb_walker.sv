@@ -33,6 +33,7 @@ module tb_walker
   sst_mem_rd_rsp_t              axi_pool_rd;
   logic                         axi_pool_wr_valid;
   sst_mem_wr_rsp_t              axi_pool_wr;
+  logic         [N_WALKERS-1:0] pool_axi_mark;
   logic         [N_WALKERS-1:0] pool_axi_cancel;
   logic         [N_WALKERS-1:0] axi_pool_wr_held;
   logic         [N_WALKERS-1:0] axi_pool_wr_withdrawn;
@@ -64,6 +65,7 @@ module tb_walker
     .axi_pool_rd           (axi_pool_rd),
     .axi_pool_wr_valid     (axi_pool_wr_valid),
     .axi_pool_wr           (axi_pool_wr),
+    .pool_axi_mark         (pool_axi_mark),
     .pool_axi_cancel       (pool_axi_cancel),
     .axi_pool_wr_held      (axi_pool_wr_held),
     .axi_pool_wr_withdrawn (axi_pool_wr_withdrawn),
@@ -132,7 +134,8 @@ module tb_walker
   //
   // Writes follow the memory port. A write waits in the port and is put on
   // the bus after write_present_delay cycles, unless its walker is cancelled
-  // first, when it is withdrawn. A write on the bus is held until its
+  // first, when it is withdrawn. A write due in a cycle in which its walker
+  // is marked waits for the cancel. A write on the bus is held until its
   // response. Directed tests hold the responses of an ID, release one at a
   // chosen edge, and make a read return a bus error or an invalid PTE.
   localparam int N_IDS = 2 * MAX_WALKERS;
@@ -157,6 +160,7 @@ module tb_walker
   bit           hold_ready;
   int           withdrawn_count;
   int           presented_count;
+  int           mark_kept_count;
   longint unsigned rd_cycle[N_IDS];
   longint unsigned wr_cycle[N_IDS];
   longint unsigned withdrawn_cycle[MAX_WALKERS];
@@ -228,6 +232,9 @@ module tb_walker
           withdrawn_cycle[req.walker] = cycle + 1;
           withdrawn_count++;
           pending.delete(entry);
+        end else if (cycle >= pending[entry].accepted + longint'(write_present_delay)
+                     && pool_axi_mark[req.walker]) begin
+          mark_kept_count++;
         end else if (cycle >= pending[entry].accepted + longint'(write_present_delay)) begin
           pending[entry].presented = 1;
           pending[entry].due       = cycle + longint'($urandom_range(latency_max, 1));
@@ -2234,6 +2241,16 @@ module tb_walker
     return -1;
   endfunction
 
+  function automatic longint unsigned write_accepted(int walker);
+    foreach (pending[index]) begin
+      if (int'(pending[index].req.walker) == walker && pending[index].req.op == MEM_WRITE_EXCL
+          && !pending[index].presented)
+        return pending[index].accepted;
+    end
+    $fatal(1, "walker %0d has no write in the port", walker);
+    return 0;
+  endfunction
+
   function automatic int write_waiting(int walker, bit on_bus);
     foreach (pending[index]) begin
       if (int'(pending[index].req.walker) == walker && pending[index].req.op == MEM_WRITE_EXCL
@@ -2282,6 +2299,8 @@ module tb_walker
     int       waited;
     int       logged;
     int       presented;
+    int       kept;
+    longint unsigned due;
     longint unsigned message_cycle;
 
     $display("draining reads and held writes");
@@ -2413,6 +2432,39 @@ module tb_walker
       $fatal(1, "queued write not withdrawn: %0d withdrawn, dropped %0b", withdrawn_count - first, item.dropped);
     clear_holds();
     $display("  write queued in the port withdrawn, walk dropped, done not held");
+
+    // The port would put the write on the bus at the end of the arrival
+    // cycle, before the cancel is out. The mark of that cycle keeps it in
+    // the port, so it is withdrawn and done does not wait.
+    flush_caches();
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    write_present_delay = 1000;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (write_waiting(0, 0) < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write in the port");
+    end
+    first     = withdrawn_count;
+    presented = presented_count;
+    kept      = mark_kept_count;
+    due       = cycle + 2;
+    write_present_delay = int'(due - write_accepted(0));
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), 13);
+    message_cycle = done_arrival[13];
+    wait_idle();
+    retire(13);
+    if (mark_kept_count != kept + 1 || message_cycle != due)
+      $fatal(1, "write due in cycle %0d, message in cycle %0d, kept %0d times", due, message_cycle,
+             mark_kept_count - kept);
+    if (withdrawn_count != first + 1 || presented_count != presented || !item.dropped || mem.read(slot)[6])
+      $fatal(1, "write due in the arrival cycle not withdrawn: %0d withdrawn, %0d presented, dropped %0b",
+             withdrawn_count - first, presented_count - presented, item.dropped);
+    if (done_cycle[13] != message_cycle + 2)
+      $fatal(1, "done in cycle %0d for the message in cycle %0d", done_cycle[13], message_cycle);
+    clear_holds();
+    $display("  write due in the arrival cycle kept in the port, withdrawn, done not held");
 
     // A write on the bus holds done until its response.
     flush_caches();
