@@ -273,10 +273,10 @@ OpenSTA timing models of the unit (`write_timing_model`, slow and fast), and
 |------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
 | regs | 7058 | 1098.5 | 0 | 887.3 | 1774.7 | 602.7 | - | -1.3 fast | `synth-regs` |
 | ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
-| axi | 9504 | 1501.4 | 0 | 931.1 | 1894.0 | 531.5 | - | -2.8 fast | `synth-axi` |
+| axi | 9367 | 1475.8 | 0 | 553.0 | 1879.8 | 535.8 | - | -2.8 fast | `synth-axi` |
 | xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
 | l1 | 69472 | 9520.7 | 0 | 274.9 | 663.6 | 299.1 | - | 36.2 fast | `synth-l1` |
-| pool | 187945 | 28048.7 | 0 | 609.4 | 676.6 | 591.6 | - | 24.4 slow | `synth-pool` |
+| pool | 190437 | 28226.1 | 0 | 621.9 | 663.3 | 588.7 | 352.2 | 30.6 slow | `synth-pool` |
 | slice | 285207 | 49425.1 | 112 | 446.8 | 389.4 | 602.9 | - | 19.8 fast | `synth-slice` |
 
 The whole block, all units together, is not synthesized in one run (too
@@ -285,9 +285,9 @@ the extracted models. Setup is met with the margin on every unit. Hold fails
 on one register-block port and on the AW and W outputs of the memory port
 before placement (see known issues). Every row is from a run of the RTL in
 this repository, except that the regs, ring and xbar rows come from an
-earlier `make synth` run whose RTL has not changed since, and the pool row
-from a run made before the walker's fault-order change
-(`sst_walk_step.sv`), which has not been synthesized. `synth-slice` took
+earlier `make synth` run whose RTL has not changed since. The walker pool's
+in2out path is the mark that it passes to the memory port in the cycle a
+message arrives, and the axi in2reg path is the same mark at the port. `synth-slice` took
 about 33 minutes here.
 
 The slice's budget is under 300,000 standard cells. Of its 21,936 flops,
@@ -333,12 +333,8 @@ Requirement conflicts and misses:
   write already on the bus waits for its write response, so the 64- and
   300-cycle bounds hold only for write responses within 8 and 244 cycles of
   `AWVALID` (interface specification, memory port). This is the one case in
-  which memory traffic delays an acknowledgment. In addition, a write whose
-  `AWVALID` first rises in the cycle after the covering message reaches the
-  walker pool, when its walk is already marked, is presented instead of
-  withdrawn, and holds that message's done too
-  (`top-small-ring_ad_write_slow_response`, below). No write lands after an
-  acknowledgment in either case.
+  which memory traffic delays an acknowledgment. No write lands after an
+  acknowledgment.
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
@@ -372,16 +368,6 @@ Requirement conflicts and misses:
 
 Failing tests, each listed in `dv/tests/known_failures.txt`:
 
-- `top-small-ring_ad_write_slow_response`: an A/D write whose `AWVALID`
-  first rises in the cycle after the fence is at the walker pool is
-  presented instead of withdrawn (interface specification, walker pool) and
-  holds the fence to its write response. Seed 439: the fence of issuer 1,
-  accepted in cycle 896, is at the pool in cycle 900, the write is presented
-  in 901 and answered in 1203, and the fence is acknowledged in 1206, after
-  310 cycles where the limit is 64 (the write response was held 300 cycles
-  by the test). The default build passes the same test. The fix is in the
-  memory port, which must gate the first cycle of `AWVALID` with the walk's
-  cancel.
 - `top-default-axi_drain_same_cycle`: its failure on seed 443 was the
   test's own race, since fixed (the first round checked the drained read
   before its release). It passes on the small build when run directly and
