@@ -368,10 +368,6 @@ Requirement conflicts and misses:
 
 Failing tests, each listed in `dv/tests/known_failures.txt`:
 
-- `top-default-axi_drain_same_cycle`: its failure on seed 443 was the
-  test's own race, since fixed (the first round checked the drained read
-  before its release). It passes on the small build when run directly and
-  stays listed until it has run again on the default build.
 - `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
   bounds of 6 and 40 cycles hold, and only the drain-join check fails. Its
   samples place the second store in the drain cycle itself, where the drain
