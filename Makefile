@@ -230,10 +230,27 @@ ci-unit-%:
 print-checks:
 	@echo $(CI_CHECKS)
 
+# CPU time per check
+# Under CPU_TIMES every recipe line runs under GNU time, which appends wall,
+# user and system seconds to $(BUILD)/cpu/<target>. Make splits SHELL at blanks
+# and ignores quotes, so the format must hold no blank. A ci-<goal> line only
+# starts sub-makes that time their own checks, so it is not timed itself.
+CPU_DIR  = $(BUILD)/cpu
+CPU_TIME ?= /usr/bin/time
+ifdef CPU_TIMES
+ifeq ($(wildcard $(CPU_TIME)),)
+$(error CPU_TIMES needs GNU time as $(CPU_TIME) (Debian package time))
+endif
+$(shell mkdir -p $(CPU_DIR))
+%: SHELL = $(CPU_TIME) -a -o $(CPU_DIR)/$(subst /,-,$(patsubst $(BUILD)/%,%,$@)) -f %e,%U,%S /bin/sh
+ci-%: SHELL = /bin/sh
+endif
+
 # Coverage follows every other check, with or without failures.
 ci:
-	-COVERAGE=1 $(MAKE) -k $(filter-out coverage,$(CI_ORDER))
-	-COVERAGE=1 $(MAKE) coverage
+	@rm -rf $(CPU_DIR)
+	-COVERAGE=1 $(MAKE) -k CPU_TIMES=1 $(filter-out coverage,$(CI_ORDER))
+	-COVERAGE=1 $(MAKE) CPU_TIMES=1 coverage
 
 # -----------------------------------------------------------------------------
 # Coverage
