@@ -52,7 +52,7 @@ sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do te
 # Every unit bench is instrumented, and of the top-level builds only default,
 # which holds every unit at full size and runs half of the top-level tests.
 # Instrumenting the default build took 2,337 CPU s to build against 1,735
-# plain, and its runs took no measurable extra time, so the other three
+# plain, and its runs took no measurable extra time, so the other two
 # builds stay plain to keep CI inside its CPU budget. Code that only their
 # parameters reach must be hit by a unit bench or excluded with its reason.
 COVERAGE         ?=
@@ -78,13 +78,14 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 # Builds
 # -----------------------------------------------------------------------------
 # Every build is linted and elaborated; the top-level tests name the builds
-# they run on. odd covers two slices and core and walker counts that are not
-# powers of two.
-BUILDS              := default small slices3 odd
+# they run on. odd holds core, slice and walker counts that are not powers of
+# two, the three slices among them. Two slices are left to the crossbar, ring
+# and register unit benches, because a top-level build of its own compiles
+# the whole block again.
+BUILDS               := default small odd
 BUILD_PARAMS_default := N_CORES=16 N_SLICES=4 N_WALKERS=8
-BUILD_PARAMS_small   := N_CORES=4 N_SLICES=1 N_WALKERS=2
-BUILD_PARAMS_slices3 := N_CORES=16 N_SLICES=3 N_WALKERS=8
-BUILD_PARAMS_odd     := N_CORES=10 N_SLICES=2 N_WALKERS=5
+BUILD_PARAMS_small   := N_CORES=4  N_SLICES=1 N_WALKERS=2
+BUILD_PARAMS_odd     := N_CORES=10 N_SLICES=3 N_WALKERS=5
 
 verilator_params = $(addprefix -G,$(BUILD_PARAMS_$(1)))
 slang_params     = $(addprefix -G ,$(BUILD_PARAMS_$(1)))
@@ -210,8 +211,8 @@ CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL
 # short checks filling the free job slots.
 mutants_after = $(filter $(MUTANT_CHECKS),$(patsubst %:$(1),%,$(filter %:$(1),$(MUTANT_TESTS))))
 CI_UNITS     := l2 walker walk_cache regs epoch xbar $(filter-out l2 walker walk_cache regs epoch xbar,$(UNITS))
-CI_FIRST     := $(addprefix ci-top-,default slices3 odd small) elab-default elab-slices3 lint-verilator-default \
-                lint-verilator-slices3 elab-odd $(addprefix ci-unit-,$(CI_UNITS))
+CI_FIRST     := $(addprefix ci-top-,default odd small) elab-default lint-verilator-default elab-odd \
+                lint-verilator-odd $(addprefix ci-unit-,$(CI_UNITS))
 CI_GROUPED   := $(TOP_RUNS) $(UNIT_CHECKS) $(foreach unit,$(UNITS),$(call mutants_after,unit-$(unit))) $(SPIKE_CHECKS)
 
 # the Spike replay runs on the small build and starts once it is linked

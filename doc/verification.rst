@@ -26,9 +26,9 @@ Coverage measurement
 ====================
 
 Every unit testbench and the default top-level build made by ``make ci`` are
-coverage builds, and each of their runs writes its own data file. The small,
-slices3 and odd builds are left plain to keep CI within its CPU budget, so code
-that only their parameters reach must be hit by a unit testbench or excluded.
+coverage builds, and each of their runs writes its own data file. The small
+and odd builds are left plain to keep CI within its CPU budget, so code that
+only their parameters reach must be hit by a unit testbench or excluded.
 ``make coverage`` merges the files with ``verilator_coverage`` and checks the
 figures below. Line and branch points are placed in the shipped RTL only, which
 is every file under ``rtl`` except the bound checkers. The testbenches, the

@@ -11,10 +11,8 @@ TOP_BUILDS := $(BUILDS)
 # off.
 TOP_SIM_FLAGS := $(VERILATE_FLAGS) -fno-gate -CFLAGS -I$(abspath sw)
 
-# The tests run six times faster at -O1 than at -O0. The slices3 build runs a
-# few short tests, and -O0 takes a third off its compile time.
-TOP_SIM_OPT         := -O1
-TOP_SIM_OPT_slices3 := -O0
+# The tests run six times faster at -O1 than at -O0.
+TOP_SIM_OPT := -O1
 
 
 TOP_SOURCES := $(filter-out +%,$(shell cat $(RTL_F) $(wildcard $(CHECKERS_F)) $(TOP_TB_F) 2>/dev/null)) $(TOP_TB_F) $(RTL_F) \
@@ -56,7 +54,7 @@ $(BUILD)/top-$(1)/sim: $(TOP_SOURCES) $(BUILD)/top-$(1)/coverage.flag
 	@mkdir -p $(BUILD)/top-$(1)
 	+{ $(VERILATOR) $(TOP_SIM_FLAGS) $(call verilator_params,$(1)) --Mdir $(BUILD)/top-$(1) $(TOP_FILES_F) \
 	  $(call cover_build,$(1),-f $(COVER_F)) --top-module tb_top -o sim \
-	  && $$(call sim_make,$(BUILD)/top-$(1),tb_top,$(or $(TOP_SIM_OPT_$(1)),$(TOP_SIM_OPT)),-j$(TOP_JOBS)); } \
+	  && $$(call sim_make,$(BUILD)/top-$(1),tb_top,$(TOP_SIM_OPT),-j$(TOP_JOBS)); } \
 	  > $(BUILD)/top-$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top-$(1)/build.log; echo BUILD FAILED; exit 1)
 
 top-$(1)-%: $(BUILD)/top-$(1)/sim
