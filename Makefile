@@ -36,10 +36,15 @@ VERILATE_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-
 # is one group, so that a caller's && stops it when Verilator fails.
 # With SIM_TIDY=1, which CI sets, a build's C++ and objects are deleted once
 # it is linked, because CI never rebuilds and they would take 4 GB.
+# A bench compiled at -O0 throughout gets an unused define on its slow half.
+# Its fast and slow precompiled headers would otherwise share one ccache key,
+# and a mutant copy, handed the header stored last for both, missed the
+# cache on most of its objects (71 of 86 in unit-regs).
 sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do test -f $$header.$$kind \
                   || echo "\#include \"$$(basename $$header)\"" > $$header.$$kind; done; done; \
                   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
-                  $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+                  $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) \
+                  OPT_SLOW='-O0 $(if $(filter -O0,$(3)),-DSST_SLOW_HALF)' OPT_GLOBAL=-O1 \
                   'OPT_FAST=$$(if $$(filter $$(SIM_O0_OBJS),$$@),-O0,$(3))' \
                   SIM_O0_OBJS="$$(cd $(1) && grep -l '^VlCoroutine' $$(find . -maxdepth 1 -name '*.cpp' -size +3M) /dev/null \
                   | sed 's,^./,,; s,cpp$$,o,')" sim \
