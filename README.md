@@ -137,27 +137,63 @@ The test command is:
 make ci
 ```
 
-`.ci/run` installs what is missing (ccache, the RISC-V compiler and the
-device-tree compiler among it), runs `make ci` with one job per core and
-prints the tally with the wall and CPU time. CI runs Verilator and slang
-lint and Yosys elaboration of four builds, the 11 unit tests, 119 top-level
-runs on four builds, the two formal proofs, the Spike replay, the 30 mutant
-rows and the coverage check, 177 checks. On this 8-core machine `.ci/run` on
-a clean clone took 2,330 s of wall time and 13,293 s of CPU time (171
-passed, 0 failed, and the 6 known failures below), while two synthesis runs
-shared the machine.
+`.ci/run` installs what is missing (ccache, GNU time, the RISC-V compiler
+and the device-tree compiler among it), runs `make ci` with one job per core
+and prints the tally, the checks that used the most CPU time, the CPU time by
+kind of check, and the wall and CPU time of `make ci`. Under `make ci` every
+recipe line runs under GNU time, and each check leaves its wall and CPU
+seconds in `build/ci/cpu/<check>`. CI runs Verilator and slang lint and Yosys
+elaboration of three builds, the 11 unit tests, 116 top-level runs on three
+builds, the two formal proofs, the Spike replay, the 30 mutant rows and the
+coverage check, 171 checks.
+
+The last `.ci/run` on a clean clone took 2,330 s of wall time and 13,293 s
+of CPU time (171 passed, 0 failed, and the 6 known failures below) while two
+synthesis runs shared the machine. It still built slices3 (16 cores, 3
+slices, 8 walkers) as a fourth top-level build, and `.ci/run` has not been
+run in full since. The CPU time of its parts was then measured one check at a
+time with `make CPU_TIMES=1 <check>`, while layout and synthesis runs held the
+load average of this 8-core machine between 15 and 21. The table below gives
+those figures in CPU seconds, with estimates where a part was not measured
+whole. Top-level runs are the CPU time that each simulation of the last CI
+run printed, with the odd runs measured again.
+
+| Part                         | Before | Now    | Source of the figure                                               |
+|------------------------------|-------:|-------:|--------------------------------------------------------------------|
+| default build (coverage)     | 3,300  | 3,300  | estimated from its first 188 of 417 MB of C++ (1,494 s after Verilator's 248 s) |
+| odd build                    | 1,370  | 1,483  | measured on (10, 3, 5), the old (10, 2, 5) scaled by its 183 MB of C++ |
+| small build                  | 700    | 700    | odd scaled by C++ size (93 MB against 198 MB)                      |
+| slices3 build (`-O0`)        | 1,100  | 0      | 278 MB of C++ at the `-O0` rate of three odd files                 |
+| top-level runs               | 1,440  | 1,230  | slices3 runs 218 s at `-O0`, odd runs 118 s before and 130 s now   |
+| unit tests (11)              | 1,966  | 1,966  | measured, each a coverage build and its run                        |
+| mutant rows (30)             | 2,980  | 1,500  | rows 1, 13, 17, 20, 23 and 25 measured, the others scaled by unit  |
+| Verilator lint               | 381    | 252    | measured (default 142, slices3 129, odd 75, small 36)              |
+| Yosys elaboration            | 716    | 485    | measured (default 261, slices3 231, odd 162, small 62)             |
+| formal, slang and coverage   | 85     | 84     | measured (proofs 52 and 22, slang 1 per build, merge 7)            |
+| total                        | 14,040 | 11,000 | sum, without the Spike programs                                    |
+
+Verilator lint of odd was measured on the old build and its elaboration on
+the new one, and each figure is used for both. The sum before is 6 % above
+the measured 13,293 s, so the estimate for the current `make ci` is about
+10,400 CPU s on the loaded machine.
 
 The unit tests and the default top-level build are coverage builds, and the
-small, slices3 and odd builds are plain, because instrumentation added 35 %
-to the default build's compile time and nothing to its runs. The top-level
-builds skip Verilator's gate optimization. Their C++ is compiled at `-O1`,
-except large coroutine files and the slices3 build at `-O0`. Each build and
-each unit test starts its own checks, longest first, as soon as it is ready.
+small and odd builds are plain, because instrumentation added 35 % to the
+default build's compile time and nothing to its runs. The mutant copies are
+coverage builds as well, so that each finds the objects of its unit bench in
+the C++ object cache and compiles only the files that its fault changed
+(`mutant-1` 4 of 38, `mutant-20` 3 of 26). Rows of the benches compiled at
+`-O0` missed most of the cache before (`mutant-17` took 210 CPU s, `mutant-23`
+232 s, `mutant-20` 47 s against 27 s now), because the fast and slow
+precompiled headers of such a bench shared one cache key. The top-level builds
+skip Verilator's gate optimization, and their C++ is compiled at `-O1` except
+large coroutine files at `-O0`. Each build and each unit test starts its own
+checks, longest first, as soon as it is ready.
 Other targets:
 
 | Target         | What it runs                                                        |
 |----------------|---------------------------------------------------------------------|
-| `lint`         | Verilator `-Wall` and slang on the builds default, small, slices3 and odd |
+| `lint`         | Verilator `-Wall` and slang on the builds default, small and odd    |
 | `elab`         | Yosys reads every build: no latch, loop, undriven or multiply driven net |
 | `test`         | unit tests and top-level tests (`top-<build>-<test>`)               |
 | `coverage`     | merges the coverage data of the last `make ci` and checks the goals and cover points |
@@ -168,9 +204,9 @@ Other targets:
 | `synth`        | every unit and the top synthesized to ASAP7, setup and hold timed with OpenSTA (outside CI) |
 | `pnr`          | every unit laid out with the stock OpenROAD flow (outside CI)       |
 
-The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2),
-slices3 (16, 3, 8) and odd (10, 2, 5). The tools are Verilator 5.052,
-slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and ABC, OpenSTA,
+The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2) and
+odd (10, 3, 5). The tools are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with bitwuzla and ABC, OpenSTA,
 OpenROAD-flow-scripts, rumur, gcc-riscv64-unknown-elf and Spike.
 
 ## Measured results
@@ -202,11 +238,11 @@ unless stated. The L2-hit bound of the odd build is 6 + (2 x 10 - 1) + 3 =
 | Murphi message model | no error, no deadlock | 5,495,242 states, no error | `make model` |
 | Murphi slice pipeline model | no error, no deadlock | 589,389 states, no error | `make model` |
 
-The shootdown figures of the odd build (10 cores, 2 slices) and the L2-hit
-figures of the slices3 build are printed by `top-odd-ring_bound_all_cores`,
-`top-slices3-measure_l2_hit` and `top-slices3-measure_l2_hit_slow` in every
-CI run. The `make model` figures are from its last run, before the memory
-port change, which the models do not describe.
+The shootdown and L2-hit figures of the odd build (10 cores, 3 slices) are
+printed by `top-odd-ring_bound_all_cores`, `top-odd-measure_l2_hit` and
+`top-odd-measure_l2_hit_slow` in every CI run. The `make model` figures are
+from its last run, before the memory port change, which the models do not
+describe.
 
 ### Closure checks
 
@@ -362,13 +398,24 @@ Requirement conflicts and misses:
   before placement is in the L1 (274.9 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
-- CI time: the one `.ci/run` on the merged RTL took 2,330 s of wall time
-  and 13,293 CPU seconds on a machine that two synthesis runs shared,
-  against the aim of half an hour and about 9,000 CPU seconds. On a 2-core
-  machine this is about 1.9 hours, close to CI's two-hour limit. The work
-  not yet cut is the coverage build of the mutant copies (kept so that they
-  find the product's objects in the C++ cache) and the slices3 and odd
-  top-level builds, which compile the whole block again for a few runs.
+- CI time: the estimate for `make ci` from its parts measured on the loaded
+  machine is about 10,400 CPU s (Building and testing), against the aim of
+  half an hour and about 9,000 CPU s. On a 2-core machine this is at least
+  1.5 hours, inside CI's two-hour limit with little room. The largest parts
+  are the default build (about 3,300 CPU s), the unit tests (1,966) and the
+  mutant rows (about 1,500). The load inflates CPU time as well, because the
+  walk-cache bench run took 53 CPU s here against 29 s when its compile
+  level was chosen, so a quiet machine should need less, but this has not
+  been measured. Compiling at `-Og` instead of `-O1` took 43 % off the
+  compile time of three large files of the odd build, and in `unit-l2` it
+  took 11 % off the build and added 11 % to the run. It has not been tried
+  on a whole top-level build.
+- Two slices are no longer built at the top level. The slices3 build (16
+  cores, 3 slices) was folded into odd, which now has 3 slices instead of
+  2, to save one top-level build of the whole block. Two slices are run by
+  the crossbar (8 and 10 cores), ring (11 cores) and register (10 cores)
+  unit benches only, and 16 cores with 3 slices by none (the crossbar bench
+  runs 4 cores with 3 slices).
 
 Failing tests, each listed in `dv/tests/known_failures.txt`:
 
@@ -386,7 +433,7 @@ Failing tests, each listed in `dv/tests/known_failures.txt`:
   test's own race, since fixed (the first round checked the drained read
   before its release). It passes on the small build when run directly and
   stays listed until it has run again on the default build.
-- `top-default-measure_l2_hit_slow`, `top-slices3-measure_l2_hit_slow`: the
+- `top-default-measure_l2_hit_slow`, `top-odd-measure_l2_hit_slow`: the
   bounds of 6 and 40 cycles hold, and only the drain-join check fails. Its
   samples place the second store in the drain cycle itself, where the drain
   rewrites the entry that store hit, and the specification's table of
