@@ -166,26 +166,26 @@ run printed, with the odd runs measured again.
 | slices3 build (`-O0`)        | 1,100  | 0      | 278 MB of C++ at the `-O0` rate of three odd files                 |
 | top-level runs               | 1,440  | 1,230  | slices3 runs 218 s at `-O0`, odd runs 118 s before and 130 s now   |
 | unit tests (11)              | 1,966  | 1,966  | measured, each a coverage build and its run                        |
-| mutant rows (30)             | 2,980  | 1,500  | rows 1, 13, 17, 20, 23 and 25 measured, the others scaled by unit  |
+| mutant rows (30)             | 2,980  | 1,400  | rows 1, 13, 17, 20, 23 and 25 measured, the others scaled by unit  |
 | Verilator lint               | 381    | 252    | measured (default 142, slices3 129, odd 75, small 36)              |
 | Yosys elaboration            | 716    | 485    | measured (default 261, slices3 231, odd 162, small 62)             |
 | formal, slang and coverage   | 85     | 84     | measured (proofs 52 and 22, slang 1 per build, merge 7)            |
-| total                        | 14,040 | 11,000 | sum, without the Spike programs                                    |
+| total                        | 14,040 | 10,900 | sum, without the Spike programs                                    |
 
 Verilator lint of odd was measured on the old build and its elaboration on
 the new one, and each figure is used for both. The sum before is 6 % above
 the measured 13,293 s, so the estimate for the current `make ci` is about
-10,400 CPU s on the loaded machine.
+10,300 CPU s on the loaded machine.
 
 The unit tests and the default top-level build are coverage builds, and the
 small and odd builds are plain, because instrumentation added 35 % to the
 default build's compile time and nothing to its runs. The mutant copies are
 coverage builds as well, so that each finds the objects of its unit bench in
 the C++ object cache and compiles only the files that its fault changed
-(`mutant-1` 4 of 38, `mutant-20` 3 of 26). Rows of the benches compiled at
-`-O0` missed most of the cache before (`mutant-17` took 210 CPU s, `mutant-23`
-232 s, `mutant-20` 47 s against 27 s now), because the fast and slow
-precompiled headers of such a bench shared one cache key. The top-level builds
+(`mutant-1` 4 of 38, `mutant-17` 1 of 86). Rows of the benches compiled at
+`-O0` missed most of the cache before, because the fast and slow precompiled
+headers of such a bench shared one cache key (`mutant-17` took 210 CPU s
+before and 32 s now, `mutant-20` 47 s and 27 s). The top-level builds
 skip Verilator's gate optimization, and their C++ is compiled at `-O1` except
 large coroutine files at `-O0`. Each build and each unit test starts its own
 checks, longest first, as soon as it is ready.
@@ -399,11 +399,11 @@ Requirement conflicts and misses:
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: the estimate for `make ci` from its parts measured on the loaded
-  machine is about 10,400 CPU s (Building and testing), against the aim of
+  machine is about 10,300 CPU s (Building and testing), against the aim of
   half an hour and about 9,000 CPU s. On a 2-core machine this is at least
   1.5 hours, inside CI's two-hour limit with little room. The largest parts
   are the default build (about 3,300 CPU s), the unit tests (1,966) and the
-  mutant rows (about 1,500). The load inflates CPU time as well, because the
+  mutant rows (about 1,400). The load inflates CPU time as well, because the
   walk-cache bench run took 53 CPU s here against 29 s when its compile
   level was chosen, so a quiet machine should need less, but this has not
   been measured. Compiling at `-Og` instead of `-O1` took 43 % off the
