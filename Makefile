@@ -36,10 +36,15 @@ VERILATE_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-
 # is one group, so that a caller's && stops it when Verilator fails.
 # With SIM_TIDY=1, which CI sets, a build's C++ and objects are deleted once
 # it is linked, because CI never rebuilds and they would take 4 GB.
+# A bench compiled at -O0 throughout gets an unused define on its slow half.
+# Its fast and slow precompiled headers would otherwise share one ccache key,
+# and a mutant copy, handed the header stored last for both, missed the
+# cache on most of its objects (71 of 86 in unit-regs).
 sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do test -f $$header.$$kind \
                   || echo "\#include \"$$(basename $$header)\"" > $$header.$$kind; done; done; \
                   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
-                  $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+                  $(or $(4),$(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))) \
+                  OPT_SLOW='-O0 $(if $(filter -O0,$(3)),-DSST_SLOW_HALF)' OPT_GLOBAL=-O1 \
                   'OPT_FAST=$$(if $$(filter $$(SIM_O0_OBJS),$$@),-O0,$(3))' \
                   SIM_O0_OBJS="$$(cd $(1) && grep -l '^VlCoroutine' $$(find . -maxdepth 1 -name '*.cpp' -size +3M) /dev/null \
                   | sed 's,^./,,; s,cpp$$,o,')" sim \
@@ -52,7 +57,7 @@ sim_make        = { for header in $(1)/*__pch.h; do for kind in fast slow; do te
 # Every unit bench is instrumented, and of the top-level builds only default,
 # which holds every unit at full size and runs half of the top-level tests.
 # Instrumenting the default build took 2,337 CPU s to build against 1,735
-# plain, and its runs took no measurable extra time, so the other three
+# plain, and its runs took no measurable extra time, so the other two
 # builds stay plain to keep CI inside its CPU budget. Code that only their
 # parameters reach must be hit by a unit bench or excluded with its reason.
 COVERAGE         ?=
@@ -78,13 +83,14 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 # Builds
 # -----------------------------------------------------------------------------
 # Every build is linted and elaborated; the top-level tests name the builds
-# they run on. odd covers two slices and core and walker counts that are not
-# powers of two.
-BUILDS              := default small slices3 odd
+# they run on. odd holds core, slice and walker counts that are not powers of
+# two, the three slices among them. Two slices are left to the crossbar, ring
+# and register unit benches, because a top-level build of its own compiles
+# the whole block again.
+BUILDS               := default small odd
 BUILD_PARAMS_default := N_CORES=16 N_SLICES=4 N_WALKERS=8
-BUILD_PARAMS_small   := N_CORES=4 N_SLICES=1 N_WALKERS=2
-BUILD_PARAMS_slices3 := N_CORES=16 N_SLICES=3 N_WALKERS=8
-BUILD_PARAMS_odd     := N_CORES=10 N_SLICES=2 N_WALKERS=5
+BUILD_PARAMS_small   := N_CORES=4  N_SLICES=1 N_WALKERS=2
+BUILD_PARAMS_odd     := N_CORES=10 N_SLICES=3 N_WALKERS=5
 
 verilator_params = $(addprefix -G,$(BUILD_PARAMS_$(1)))
 slang_params     = $(addprefix -G ,$(BUILD_PARAMS_$(1)))
@@ -210,8 +216,8 @@ CI_CHECKS := $(LINT_CHECKS) $(ELAB_CHECKS) $(UNIT_CHECKS) $(TOP_CHECKS) $(FORMAL
 # short checks filling the free job slots.
 mutants_after = $(filter $(MUTANT_CHECKS),$(patsubst %:$(1),%,$(filter %:$(1),$(MUTANT_TESTS))))
 CI_UNITS     := l2 walker walk_cache regs epoch xbar $(filter-out l2 walker walk_cache regs epoch xbar,$(UNITS))
-CI_FIRST     := $(addprefix ci-top-,default slices3 odd small) elab-default elab-slices3 lint-verilator-default \
-                lint-verilator-slices3 elab-odd $(addprefix ci-unit-,$(CI_UNITS))
+CI_FIRST     := $(addprefix ci-top-,default odd small) elab-default lint-verilator-default elab-odd \
+                lint-verilator-odd $(addprefix ci-unit-,$(CI_UNITS))
 CI_GROUPED   := $(TOP_RUNS) $(UNIT_CHECKS) $(foreach unit,$(UNITS),$(call mutants_after,unit-$(unit))) $(SPIKE_CHECKS)
 
 # the Spike replay runs on the small build and starts once it is linked
@@ -230,10 +236,27 @@ ci-unit-%:
 print-checks:
 	@echo $(CI_CHECKS)
 
+# CPU time per check
+# Under CPU_TIMES every recipe line runs under GNU time, which appends wall,
+# user and system seconds to $(BUILD)/cpu/<target>. Make splits SHELL at blanks
+# and ignores quotes, so the format must hold no blank. A ci-<goal> line only
+# starts sub-makes that time their own checks, so it is not timed itself.
+CPU_DIR  = $(BUILD)/cpu
+CPU_TIME ?= /usr/bin/time
+ifdef CPU_TIMES
+ifeq ($(wildcard $(CPU_TIME)),)
+$(error CPU_TIMES needs GNU time as $(CPU_TIME) (Debian package time))
+endif
+$(shell mkdir -p $(CPU_DIR))
+%: SHELL = $(CPU_TIME) -a -o $(CPU_DIR)/$(subst /,-,$(patsubst $(BUILD)/%,%,$@)) -f %e,%U,%S /bin/sh
+ci-%: SHELL = /bin/sh
+endif
+
 # Coverage follows every other check, with or without failures.
 ci:
-	-COVERAGE=1 $(MAKE) -k $(filter-out coverage,$(CI_ORDER))
-	-COVERAGE=1 $(MAKE) coverage
+	@rm -rf $(CPU_DIR)
+	-COVERAGE=1 $(MAKE) -k CPU_TIMES=1 $(filter-out coverage,$(CI_ORDER))
+	-COVERAGE=1 $(MAKE) CPU_TIMES=1 coverage
 
 # -----------------------------------------------------------------------------
 # Coverage
