@@ -173,7 +173,10 @@ package sst_tb_pkg;
     sst_lookup_req_t    req;
     longint             serial;
     longint             accept_cycle;
-    logic               missed;
+
+    // Flags are bit, because --x-initial unique gives a logic member one
+    // random start value for the whole run, which some seeds set.
+    bit                 missed;
     int unsigned        slice;
     int unsigned        ahead;
     longint             reads_at_accept;
