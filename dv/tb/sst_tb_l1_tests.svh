@@ -1,5 +1,5 @@
 // =============================================================================
-// sst_tb_l1_tests.svh : L1 slow-miss and slice row collision tests
+// sst_tb_l1_tests.svh : L1 slow misses, merged waiters and slice rows
 // =============================================================================
 
 // ---------------------------------------------------------------------------
@@ -302,6 +302,218 @@ task automatic test_l1_store_d_clear_hw_ad_off();
   end
   $display("MEASURE make test: l1_store_d_clear_hw_ad_off, %0d writes of HW_AD_EN under stores to D-clear entries, %0d answers that only the earlier value explains, no request left without an answer",
            switches, env.ad_either_answers);
+endtask
+
+// ---------------------------------------------------------------------------
+// Merged waiters of a walk whose VS-stage A/D write is denied
+// ---------------------------------------------------------------------------
+// Every guest table page is mapped in the G stage without W, so every
+// VS-stage A/D write of these spaces is denied. Six requests to one fresh
+// page (load, store and fetch, each once at the leaf's privilege and once at
+// the other) come from several L1s. The first is presented two cycles ahead,
+// so the walk is made for its access and the others join it.
+localparam bit [7:0]    FLAGS_G_TABLE_NO_WRITE = FLAG_V | FLAG_R | FLAG_U | FLAG_A | FLAG_D;
+localparam bit [7:0]    FLAGS_G_NO_FETCH       = FLAGS_URW_AD;
+localparam int unsigned MERGED_WAITERS         = 6;
+localparam int unsigned MERGED_FIRSTS          = 4;
+
+typedef enum int {
+  MERGED_G_ALL,
+  MERGED_G_NO_WRITE,
+  MERGED_G_NO_FETCH,
+  MERGED_G_ABSENT
+} merged_g_leaf_e;
+
+typedef enum int {
+  MERGED_FINAL,
+  MERGED_PAGE_FAULT,
+  MERGED_IMPLICIT
+} merged_outcome_e;
+
+// Waiters 0 to 2 load, store and fetch at the leaf's privilege, 3 to 5 at
+// the other one
+function automatic sst_access_e merged_access(int unsigned waiter);
+  return waiter % 3 == 0 ? ACCESS_LOAD : waiter % 3 == 1 ? ACCESS_STORE : ACCESS_FETCH;
+endfunction
+
+function automatic sst_priv_e merged_priv(bit [7:0] s1_flags, int unsigned waiter);
+  bit user;
+  user = s1_flags[4] ^ (waiter >= 3);
+  return user ? PRIV_U : PRIV_S;
+endfunction
+
+// The order of the privileged architecture, written out for these leaves:
+// first-stage permission, then the A/D write that the G stage denies, then
+// the final translation
+function automatic merged_outcome_e merged_rule(bit [7:0] s1_flags, int unsigned waiter);
+  sst_access_e access;
+  access = merged_access(waiter);
+  if (waiter >= 3 || (access == ACCESS_FETCH && !s1_flags[3])) return MERGED_PAGE_FAULT;
+  if (!s1_flags[6] || (access == ACCESS_STORE && !s1_flags[7])) return MERGED_IMPLICIT;
+  return MERGED_FINAL;
+endfunction
+
+function automatic merged_outcome_e merged_class(sst_ref_result result);
+  if (result.fault == FAULT_PAGE) return MERGED_PAGE_FAULT;
+  if (result.fault == FAULT_GUEST_PAGE && result.fault_implicit) return MERGED_IMPLICIT;
+  return MERGED_FINAL;
+endfunction
+
+// A VS leaf at a guest page that the G stage maps with g_leaf, or not at all
+function automatic sst_pt_mapping merged_page(sst_pt_space space, sst_level_e level, bit [7:0] s1_flags,
+                                              merged_g_leaf_e g_leaf, output sst_word_t va);
+  sst_pt_mapping page;
+  sst_word_t     gpa;
+  bit [7:0]      g_flags;
+  repeat (64) begin
+    va = builder.random_va(space, level);
+    if (builder.range_free(space, va, level)) break;
+  end
+  if (g_leaf == MERGED_G_ABSENT) begin
+    repeat (64) begin
+      gpa = builder.random_va(space.vm.g_space, level);
+      if (builder.range_free(space.vm.g_space, gpa, level)) break;
+    end
+    page = builder.map(space, va, sst_ppn_t'(gpa >> PAGE_SHIFT), level, s1_flags);
+    va   = va + sst_word_t'($urandom_range(int'(sst_page_bytes(level) >> PAGE_SHIFT) - 1)) * 64'h1000;
+    return page;
+  end
+  g_flags = g_leaf == MERGED_G_NO_WRITE ? FLAGS_G_NO_WRITE : g_leaf == MERGED_G_NO_FETCH ? FLAGS_G_NO_FETCH
+                                                                                        : FLAGS_URWX_AD;
+  page = builder.map_guest(space, va, level, s1_flags, LEVEL_4K, g_flags, 1);
+  if (page == null || page.backed_offset.size() == 0) $fatal(1, "merged_ad_write_denied: page not mapped");
+  va = page.va + page.backed_offset[0];
+  return page;
+endfunction
+
+task automatic test_merged_ad_write_denied();
+  sst_pt_vm    vms[2];
+  sst_pt_space spaces[2];
+  bit [7:0]    leaves[$];
+  int unsigned counts[3];
+  int unsigned rejected[3];
+  int unsigned rejected_cases;
+  int unsigned cases;
+  int unsigned requests;
+  int unsigned walks;
+
+  builder.guest_table_g_flags = FLAGS_G_TABLE_NO_WRITE;
+  vms[0]    = builder.new_vm(MODE_SV39, VMID_W'(14'h0f10));
+  vms[1]    = builder.new_vm(MODE_SV48, VMID_W'(14'h0f11));
+  spaces[0] = builder.new_guest_space(vms[0], MODE_SV39, ASID_W'(16'h0f12));
+  spaces[1] = builder.new_guest_space(vms[1], MODE_SV48, ASID_W'(16'h0f13));
+
+  // A clear, or only D clear, with and without U and X
+  leaves = '{FLAG_V | FLAG_R | FLAG_W | FLAG_X, FLAG_V | FLAG_R | FLAG_W,
+             FLAG_V | FLAG_R | FLAG_W | FLAG_X | FLAG_U, FLAG_V | FLAG_R | FLAG_W | FLAG_U,
+             FLAGS_RWX_D_CLEAR, FLAGS_RWX_D_CLEAR & ~FLAG_X,
+             FLAGS_RWX_D_CLEAR | FLAG_U, (FLAGS_RWX_D_CLEAR | FLAG_U) & ~FLAG_X};
+  env.axi.latency_min = 4;
+  env.axi.latency_max = 9;
+  env.axi.log_enable  = 1'b1;
+  counts         = '{0, 0, 0};
+  rejected       = '{0, 0, 0};
+  rejected_cases = 0;
+  cases          = 0;
+  requests       = 0;
+  walks          = 0;
+
+  foreach (leaves[l]) begin
+    for (int g = 0; g < 4; g++) begin
+      for (int unsigned first = 0; first < MERGED_FIRSTS; first++) begin
+        merged_g_leaf_e  g_leaf;
+        sst_access_e     first_access;
+        sst_pt_space     space;
+        sst_pt_mapping   page;
+        sst_level_e      level;
+        sst_word_t       va;
+        sst_pa_t         leaf_addr;
+        sst_lookup_req_t reqs[MERGED_WAITERS];
+        merged_outcome_e rules[MERGED_WAITERS];
+        int unsigned     cores[MERGED_WAITERS];
+        int unsigned     permitted;
+        int unsigned     leaf_walks;
+        int unsigned     wrong;
+        longint          start;
+
+        g_leaf       = merged_g_leaf_e'(g);
+        first_access = merged_access(first);
+        space        = spaces[cases % 2];
+        level        = (cases / 2) % 4 == 3 ? LEVEL_2M : LEVEL_4K;
+        page         = merged_page(space, level, leaves[l], g_leaf, va);
+        leaf_addr    = builder.pte_addr(space, page.va, level, 1'b0);
+
+        // expected outcome of every waiter, from the model and from the rule
+        permitted = 0;
+        for (int unsigned w = 0; w < MERGED_WAITERS; w++) begin
+          merged_outcome_e rule;
+          merged_outcome_e model;
+          reqs[w] = make_req(va + sst_word_t'(8 * w), make_attr(merged_access(w), merged_priv(leaves[l], w)),
+                             space.ctx());
+          rule  = merged_rule(leaves[l], w);
+          model = merged_class(expect_now(reqs[w]));
+          if (rule != model)
+            $fatal(1, "merged_ad_write_denied: the model gives %s for %s, the order of the A/D update gives %s",
+                   model.name(), env.req_string(reqs[w]), rule.name());
+          rules[w] = rule;
+          counts[rule]++;
+          if (w != first && rule != MERGED_PAGE_FAULT) permitted++;
+          cores[w] = (cases + (cases % 2 ? w / 2 : w)) % N_CORES;
+        end
+        $display("CASE %0d @%0d: VS leaf %h level %0d, G leaf %s, first waiter %0d (%s), VS PTE at %h", cases,
+                 env.cycle, leaves[l], level, g_leaf.name(), first, first_access.name(), leaf_addr);
+
+        // the first waiter, then the others from several L1s
+        env.axi.read_log.delete();
+        env.finished.delete();
+        env.keep_finished = 1'b1;
+        settle();
+        start = env.cycle + 2;
+        env.push(cores[first], first_access == ACCESS_FETCH ? PORT_INST : PORT_DATA, reqs[first], start);
+        for (int unsigned w = 0; w < MERGED_WAITERS; w++) begin
+          if (w == first) continue;
+          env.push(cores[w], merged_access(w) == ACCESS_FETCH ? PORT_INST : PORT_DATA, reqs[w], start + 2 + w % 2);
+        end
+        drain(4000);
+        env.keep_finished = 1'b0;
+
+        // answers the scoreboard rejected, by expected outcome
+        wrong = 0;
+        foreach (env.finished[f]) begin
+          int unsigned w;
+          if (!env.finished[f].rejected) continue;
+          w = int'((env.finished[f].req.va - va) >> 3);
+          if (w < MERGED_WAITERS) rejected[rules[w]]++;
+          wrong++;
+        end
+        if (wrong != 0) rejected_cases++;
+
+        // Each walk reads the VS leaf once without the exclusive. Only the
+        // permitted waiters can need a walk of their own.
+        leaf_walks = 0;
+        foreach (env.axi.read_log[r])
+          if (!env.axi.read_log[r].lock && env.axi.read_log[r].addr[PA_W-1:3] == leaf_addr[PA_W-1:3]) leaf_walks++;
+        if (leaf_walks == 0 || leaf_walks > permitted + 1)
+          env.error($sformatf("merged_ad_write_denied: case %0d read the VS leaf PTE %h in %0d walks, %0d when merged with %0d permitted waiters",
+                              cases, leaf_addr, leaf_walks, permitted + 1, permitted));
+        walks    += leaf_walks;
+        requests += MERGED_WAITERS;
+        cases++;
+      end
+    end
+  end
+  env.axi.log_enable          = 1'b0;
+  builder.guest_table_g_flags = FLAGS_URW_AD;
+
+  $display("MEASURE make test: merged_ad_write_denied, %0d cases, %0d requests: %0d implicit guest-page faults, %0d page faults, %0d final translations, %0d walks read the VS leaf",
+           cases, requests, counts[MERGED_IMPLICIT], counts[MERGED_PAGE_FAULT], counts[MERGED_FINAL], walks);
+  $display("MEASURE make test: merged_ad_write_denied, wrong answers in %0d cases: %0d of the implicit guest-page faults, %0d of the page faults, %0d of the final translations",
+           rejected_cases, rejected[MERGED_IMPLICIT], rejected[MERGED_PAGE_FAULT], rejected[MERGED_FINAL]);
+  foreach (counts[c]) begin
+    merged_outcome_e outcome;
+    outcome = merged_outcome_e'(c);
+    if (counts[c] == 0) env.error($sformatf("merged_ad_write_denied: no request expects %s", outcome.name()));
+  end
 endtask
 
 // ---------------------------------------------------------------------------

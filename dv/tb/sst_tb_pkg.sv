@@ -183,6 +183,7 @@ package sst_tb_pkg;
     bit                 ad_either;
     longint             finish_cycle = -1;
     sst_lookup_status_e status;
+    bit                 rejected;
   endclass
 
   // Stale translation left by a page-table edit, cleared by its fence
@@ -248,6 +249,7 @@ package sst_tb_pkg;
     int unsigned     expected_errors;
     bit              edits_dead_at_once;
     int unsigned     errors_printed;
+    int unsigned     error_print = ERROR_PRINT;
     longint          serial;
 
     // final responses kept for a test that times them
@@ -351,6 +353,7 @@ package sst_tb_pkg;
       model  = new(memory);
       foreach (port_enable[p]) port_enable[p] = 1'b1;
       hart_reuse_trace = $test$plusargs("CONTEXT_REUSE_TRACE");
+      void'($value$plusargs("ERROR_PRINT=%d", error_print));
     endfunction
 
     // ---------------------------------------------------------------------
@@ -364,8 +367,8 @@ package sst_tb_pkg;
       end
       errors++;
       errors_printed++;
-      if (errors_printed <= ERROR_PRINT) $display("ERROR %0d @%0d: %s", errors, cycle, message);
-      if (errors_printed == ERROR_PRINT) $display("ERROR further errors are counted only");
+      if (errors_printed <= error_print) $display("ERROR %0d @%0d: %s", errors, cycle, message);
+      if (errors_printed == error_print) $display("ERROR further errors are counted only");
     endfunction
 
     function string req_string(sst_lookup_req_t req);
@@ -607,6 +610,9 @@ package sst_tb_pkg;
       end
       if (fence_armed && stale_match(record, seen)) return;
 
+      // rejected from here on
+      record.rejected = 1'b1;
+
       // Invariant 2: the answer of a state that an acknowledged fence retired
       stale_from = dead_state_match(record, seen, from_completion);
       if (stale_from >= 0) begin
@@ -739,6 +745,7 @@ package sst_tb_pkg;
         if (sst_ctx_normalize(old_req.ctx) != sst_ctx_normalize(record.req.ctx)) continue;
         if (stale[i].outcome.fault != seen.fault || stale[i].outcome.ppn != seen.ppn) continue;
         if (stale[i].ack_cycle >= 0 && stale[i].ack_cycle < cycle) begin
+          record.rejected = 1'b1;
           error($sformatf("core %0d tag %0d: result of a PTE covered by a fence acknowledged at %0d: %s", record.core,
                           record.req.tag, stale[i].ack_cycle, req_string(record.req)));
           return 1'b1;
