@@ -404,21 +404,35 @@ Failing tests, each listed in `dv/tests/known_failures.txt`:
   fix that keeps a lookup hit when a fill writes back what the entry already
   holds passes both tests and `unit-l1`, but adds 48 entry compares to each
   L1 and has not been synthesized, so it is not in this release.
+- `top-default-merged_ad_write_denied`, `top-small-merged_ad_write_denied`:
+  the first weakness below. Seed 499 builds 128 cases of six requests
+  (load, store and fetch, each at the leaf's privilege and at the other)
+  from several L1s to one page, whose VS-stage leaf needs an A/D write that
+  the G stage denies. Both builds give wrong answers in 94 cases. 192 of
+  the 448 requests that the first stage denies, and 24 of the 96 loads and
+  fetches on a leaf with only D clear, get the walk's implicit guest-page
+  fault. 46 of the 224 requests that need the update get the guest-page
+  fault of their own access, with the final GPA. In case 0, for example, a
+  load at privilege S to a leaf with R, W and X set and A and U clear walks
+  first, and a fetch, a load and a store at privilege U (page faults in the
+  architecture) complete with the implicit guest-page fault at the GPA of the
+  VS-stage PTE. Every wrong answer is a fault.
 
 Weaknesses found while testing:
 
 - Merged requests of another access type do not always follow the
   architecture's order for a VS-stage A/D write that the G stage denies
-  (interface specification, A and D updates). This was found by reasoning,
-  and no test covers it. The L1 gives the walk's implicit guest-page fault to
-  every waiter, so a waiter that the first stage denies, or a load merged into
-  a store's walk on a leaf with only D clear, receives it too. A waiter that
-  needs the update but was merged into a walk that returned the leaf gets the
-  guest-page fault of its access when the G stage denies that access, even
-  where its own walk would report the implicit fault. The fix is in the L1,
-  which would have to check each waiter's first stage and A/D need against
-  the walk's fault. Every answer is a fault of the right request, never a
-  translation, so no access is let through.
+  (interface specification, A and D updates). `merged_ad_write_denied`
+  shows it (failing tests above). The L1 gives the walk's implicit
+  guest-page fault to every waiter, so a waiter that the first stage
+  denies, or a load merged into a store's walk on a leaf with only D clear,
+  receives it too. A waiter that needs the update but was merged into a walk
+  that returned the leaf gets the guest-page fault of its access when the G
+  stage denies that access, even where its own walk would report the
+  implicit fault. The fix is in the L1, which would have to check each
+  waiter's first stage and A/D need against the walk's fault. Every answer
+  is a fault of the right request, never a translation, so no access is let
+  through.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
@@ -483,8 +497,10 @@ Weaknesses found while testing:
   and one VMID per program and no access-fault case.
 - Top-level tests seed the design's random initial state with the test's own
   seed, and CI runs that seed alone. `make top-seeds` runs every listed test
-  on other seeds, outside CI; it has not been run since the changes to the
-  memory port, the L1 and the slice.
+  on other seeds, outside CI. On the default build with seeds 1001, 1002 and
+  1003, 177 of the 183 runs passed, and the six that failed are
+  `measure_l2_hit_slow` and `l1_store_stream_one_copy`, listed above. The
+  small, slices3 and odd builds were not run on other seeds.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
