@@ -160,6 +160,7 @@ TOP_CHECKS :=
 -include dv/tb/top_tests.mk
 -include model/model.mk
 -include syn/synth.mk
+-include syn/netlist.mk
 -include dv/spike.mk
 -include dv/formal/formal.mk
 -include syn/pnr.mk

@@ -1,0 +1,119 @@
+# =============================================================================
+# netlist.mk : gate-level checks of the synthesized small build
+# =============================================================================
+
+IVERILOG        ?= iverilog
+VVP             ?= vvp
+ASAP7_VERILOG   ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+NETLIST_BUILD   := small
+NETLIST_PARAMS  := $(call slang_params,$(NETLIST_BUILD))
+NETLIST_DIR      = $(abspath $(BUILD))/netlist-synth
+NETLIST_V        = $(NETLIST_DIR)/sst_top.v
+
+# The slice's arrays, the L1s and the other units are mapped one at a time,
+# as in the unit runs, because ABC does not finish on the flattened slice.
+NETLIST_KEEP    := sst_l1_tlb sst_xbar sst_walker_pool sst_shootdown_ring sst_regs sst_axi_port \
+                   sst_l2_array sst_inval_engine sst_l2_mshr sst_l2_ctx_table
+
+# The flat small build needs more memory than a unit run, and 8 GiB is the
+# share of this machine that one synthesis may take.
+NETLIST_MEMORY_KB := 8388608
+
+# stock ASAP7 cell models, read by Icarus as they are
+NETLIST_CELLS  := $(addprefix $(ASAP7_VERILOG)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+                  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
+NETLIST_MACROS := $(wildcard rtl/common/sst_ram_macro_*.sv)
+
+.PHONY: netlist-synth netlist-test netlist-xstart
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+netlist-synth: $(NETLIST_V)
+
+$(NETLIST_V): SYN_OUT = $(NETLIST_DIR)
+$(NETLIST_V): $(shell cat $(RTL_F)) $(RTL_F) syn/synth.tcl syn/map.tcl
+	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
+	$(syn_unpack_libs)
+	ulimit -v $(NETLIST_MEMORY_KB); \
+	SYN_TOP=sst_top SYN_OUT=$(SYN_OUT) SYN_ABC_DELAY=$(SYN_ABC_DELAY_DEFAULT) \
+	  SYN_KEEP_MODULES="$(NETLIST_KEEP)" SYN_REPORT_MODULES= \
+	  SYN_SOURCES="-f $(RTL_F) $(NETLIST_PARAMS)" \
+	  SYN_LIBS="$(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))" \
+	  SYN_MACRO_LIBS="$(addprefix $(SYN_OUT)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))" \
+	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  FLOW_HOME=$(FLOW_HOME) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	@grep -m1 -E "^ +[0-9]+ +.* cells$$" $(SYN_OUT)/synth_stat.txt
+
+# The netlist's top is renamed, so that a wrapper of the RTL top's name can
+# carry its parameters for tb_top.
+$(NETLIST_DIR)/sst_top_netlist.v: $(NETLIST_V)
+	sed 's/^module sst_top(/module sst_top_netlist(/' $< > $@
+	@test "$$(grep -c '^module sst_top_netlist(' $@)" -eq 1 || { echo "netlist top not found in $<"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Top-level test on the netlist
+# -----------------------------------------------------------------------------
+# tb_top runs one listed test of the small build against the netlist. The
+# bound checkers watch RTL internals and are left out, so the result rests on
+# the testbench's reference model and its port checks.
+#
+# Verilator reads the stock cell models, but makes about 1.4 kB of C++ of each
+# cell, so the netlist it compiles has every cell replaced by the function and
+# flop of its Liberty description, at about 300 bytes a cell. The C++ is
+# compiled at -O0, which takes less than half the time of -O1.
+NETLIST_TEST      := regs_domains
+NETLIST_TEST_DIR   = $(BUILD)/netlist-test
+NETLIST_CELLS_V    = $(NETLIST_DIR)/sst_top_cells.v
+NETLIST_SIM_FLAGS  = $(VERILATE_FLAGS) -fno-gate -CFLAGS -I$(abspath sw)
+
+$(NETLIST_CELLS_V): $(NETLIST_DIR)/sst_top_netlist.v syn/netlist_cells.tcl
+	ulimit -v $(NETLIST_MEMORY_KB); \
+	NETLIST_IN=$< NETLIST_OUT=$@ \
+	  NETLIST_LIBS="$(addprefix $(NETLIST_DIR)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))" \
+	  NETLIST_MACRO_LIBS="$(addprefix $(NETLIST_DIR)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))" \
+	  $(YOSYS) -q -l $(NETLIST_DIR)/cells.log -c syn/netlist_cells.tcl
+
+$(NETLIST_TEST_DIR)/sim: $(NETLIST_CELLS_V) dv/netlist/netlist.f $(NETLIST_MACROS) dv/netlist/sst_top_gate.sv \
+                         $(filter-out +%,$(shell cat $(TOP_TB_F))) $(TOP_TB_F) $(wildcard dv/tb/*.svh) sw/sst_regs.h
+	@mkdir -p $(NETLIST_TEST_DIR)
+	@start=$$(date +%s); \
+	{ $(VERILATOR) $(NETLIST_SIM_FLAGS) $(call verilator_params,$(NETLIST_BUILD)) --Mdir $(NETLIST_TEST_DIR) \
+	  -f dv/netlist/netlist.f $(NETLIST_CELLS_V) -f $(TOP_TB_F) --top-module tb_top -o sim \
+	  && $(call sim_make,$(NETLIST_TEST_DIR),tb_top,-O0,-j$(TOP_JOBS)); } \
+	  > $(NETLIST_TEST_DIR)/build.log 2>&1 || { tail -40 $(NETLIST_TEST_DIR)/build.log; echo BUILD FAILED; exit 1; }; \
+	echo "netlist-test: built in $$(( $$(date +%s) - start )) s"
+
+netlist-test: $(NETLIST_TEST_DIR)/sim
+	@start=$$(date +%s); \
+	$(NETLIST_TEST_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$(NETLIST_TEST)) \
+	  +TEST=$(NETLIST_TEST) +SEED=$(call top_seed,$(NETLIST_TEST)) > $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log 2>&1; \
+	  status=$$?; grep -E "^(ERROR|RESULT|STATS)" $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log | head -40; \
+	  echo "netlist-test: $(NETLIST_TEST) ran in $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q "RESULT: PASS $(NETLIST_TEST)" $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log
+	@$(PASS)
+
+# -----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# -----------------------------------------------------------------------------
+# Nothing is initialised, so every flop and macro word starts at X, and the
+# stock cell models keep X through their gates.
+NETLIST_XSTART_DIR = $(BUILD)/netlist-xstart
+
+netlist-xstart: $(NETLIST_DIR)/sst_top_netlist.v
+	@mkdir -p $(NETLIST_XSTART_DIR)
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 -o $(NETLIST_XSTART_DIR)/sim.vvp -s tb_netlist_xstart dv/netlist/tb_netlist_xstart.sv \
+	  $(NETLIST_MACROS) $(NETLIST_CELLS) \
+	  $(NETLIST_DIR)/sst_top_netlist.v > $(NETLIST_XSTART_DIR)/build.log 2>&1 \
+	  || { tail -40 $(NETLIST_XSTART_DIR)/build.log; echo BUILD FAILED; exit 1; }; \
+	echo "netlist-xstart: compiled in $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); \
+	$(VVP) -n $(NETLIST_XSTART_DIR)/sim.vvp > $(NETLIST_XSTART_DIR)/run.log 2>&1; \
+	  status=$$?; grep -E "^(ERROR|RESULT)" $(NETLIST_XSTART_DIR)/run.log | head -60; \
+	  echo "netlist-xstart: ran in $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q "RESULT: PASS netlist_xstart" $(NETLIST_XSTART_DIR)/run.log
+	@$(PASS)
