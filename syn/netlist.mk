@@ -68,7 +68,7 @@ $(NETLIST_DIR)/sst_top_netlist.v: $(NETLIST_V)
 NETLIST_TEST      := regs_domains
 NETLIST_TEST_DIR   = $(BUILD)/netlist-test
 NETLIST_CELLS_V    = $(NETLIST_DIR)/sst_top_cells.v
-NETLIST_SIM_FLAGS  = $(VERILATE_FLAGS) -fno-gate -CFLAGS -I$(abspath sw)
+NETLIST_SIM_FLAGS  = $(VERILATE_FLAGS) -fno-gate --verilate-jobs $(TOP_JOBS) -CFLAGS -I$(abspath sw)
 
 $(NETLIST_CELLS_V): $(NETLIST_DIR)/sst_top_netlist.v syn/netlist_cells.tcl
 	ulimit -v $(NETLIST_MEMORY_KB); \

@@ -152,11 +152,12 @@ module tb_netlist_xstart;
     return (N_CORES'(1) << width) - 1'b1;
   endfunction
 
-  task automatic check_outputs(bit before_ready);
+  task automatic check_outputs(bit before_ready, bit reset_values_only = 1'b0);
     sample();
     for (int i = 0; i < CONTROL_COUNT; i++) begin
       logic [N_CORES-1:0] value;
       string              shown;
+      if (reset_values_only && !low_in_reset[i]) continue;
       value = values[i] & ones(widths[i]);
       shown = bits_of(value, widths[i]);
       if ($isunknown(value)) begin
@@ -195,6 +196,11 @@ module tb_netlist_xstart;
     cycle      = 0;
     edge_count = 0;
     rst_n      = 1'b0;
+
+    // The reset is asynchronous, so the outputs it resets are low before the
+    // first clock edge.
+    #2;
+    check_outputs(1'b1, 1'b1);
 
     repeat (RESET_CYCLES) begin
       @(negedge clk);
