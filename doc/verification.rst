@@ -150,3 +150,120 @@ by name, and the builds they run on are those of the test list.
 The non-leaf caches hold the level of the table that an entry names, which is
 2, 1 or 0, and the guest page-table page cache holds the size of the G-stage
 leaf.
+
+Gate-level checks
+=================
+
+The small build (4 cores, 1 slice, 2 walkers) is synthesized whole by ``make
+netlist-synth`` with the scripts of the unit runs. Yosys reads the RTL with
+``read_slang``, the arrays over 4,096 bits are built from fakeregfile macros,
+and ABC maps the rest to ASAP7 RVT cells. The L1s, the crossbar, the walker
+pool, the ring, the register block, the memory port and the slice's arrays,
+MSHRs, context table and invalidation engine are mapped one at a time and then
+flattened, so the netlist is one module. It is written to
+``build/netlist-synth`` and is never committed. Two checks run on it, and
+neither is part of CI.
+
+Top-level test on the netlist
+-----------------------------
+
+``make netlist-test`` runs the top-level test ``regs_domains`` (seed 239) on
+the netlist in Verilator. The test runs random traffic on every lookup port,
+issues fences in two shootdown domains and writes and reads the domain
+registers over APB. ``dv/netlist/sst_top_gate.sv`` stands in for ``sst_top``
+and instantiates the netlist, so ``tb_top`` is compiled unchanged. The bound
+checkers of ``rtl/sst_checkers.f`` watch RTL internals and are left out, so
+the verdict comes from the reference model of the testbench and its port
+checks. Flops and macro words start from random values, as in the RTL runs.
+
+Verilator reads the stock ASAP7 cell models, but makes about 1.4 kB of C++ of
+each cell, which is too much for a netlist of this size. The netlist is
+therefore compiled with every cell replaced by the logic function and flop of
+its Liberty description (``syn/netlist_cells.tcl``). The macros are simulated
+by the models in ``rtl/common``, which ``make sim-ram-macros`` compares with the
+flop model of the RAM wrapper.
+
+Reset from unknown state
+------------------------
+
+``make netlist-xstart`` simulates the netlist in Icarus with the stock ASAP7
+cell models and the macro models. No initial value, define or plusarg sets any
+state, so every flop and macro word starts at X. ``tb_netlist_xstart`` holds
+``rst_n`` low for 8 cycles, releases it and then idles for 64 cycles. The
+requesters are idle, the memory is ready and never answers, and every payload
+input is 0. At every falling edge of ``clk``, in reset and after it, each
+control output below must be 0 or 1 in every bit. Counting edges as in the
+interface specification (section on clock and reset), the outputs that it
+resets must be 0 until edge 3, and the lookup readies and the AXI response
+readies must be high from edge 3 on. Because the reset is asynchronous, the
+outputs that it resets are also checked once before the first clock edge. An
+X, a Z or a wrong value fails the test, which prints the failing outputs.
+
+The control outputs checked are listed in the following table.
+
+=========================  =====  ================  ================
+Output                     Bits   Low until edge 3  High from edge 3
+=========================  =====  ================  ================
+``itlb_core_req_ready``    4      yes               yes
+``itlb_core_rsp_valid``    4      no                no
+``itlb_core_cpl_valid``    4      no                no
+``dtlb_core_req_ready``    4      yes               yes
+``dtlb_core_rsp_valid``    4      no                no
+``dtlb_core_cpl_valid``    4      no                no
+``fence_core_req_ready``   4      yes               no
+``fence_core_ack``         4      no                no
+``m_axi_awvalid``          1      yes               no
+``m_axi_wvalid``           1      yes               no
+``m_axi_bready``           1      yes               yes
+``m_axi_arvalid``          1      yes               no
+``m_axi_rready``           1      yes               yes
+``s_apb_pready``           1      yes               no
+``s_apb_pslverr``          1      no                no
+``fault_irq``              1      no                no
+=========================  =====  ================  ================
+
+The AXI payloads, such as ``m_axi_wlast`` and ``m_axi_awlock``, are qualified
+by their valid and are not checked. Because the block idles, a flop without
+reset is caught only where it reaches one of these outputs in idle. State that
+only a request would read, such as an L1 entry's valid bit, is not seen by
+this check. A flop without reset whose input is fixed by reset logic is loaded
+at the first clock edge in reset, so after that edge it is known, and only the
+check before the first edge can see it.
+
+Results
+-------
+
+The results are given in the following table. The machine was shared with
+other builds during these runs, so the times are upper figures.
+
+==================  ==========  ==================================================  ===================
+Check               Result      Figures                                             Target
+==================  ==========  ==================================================  ===================
+Synthesis           written     995,709 cells, 128,707 flops (8,840 with            ``netlist-synth``
+                                asynchronous reset), 112 macros, 106 min wall,
+                                4.0 GB peak
+Reset from X        passed      16 outputs (40 bits) in 8 reset and 64 idle         ``netlist-xstart``
+                                cycles, compile 180 s (10 GB peak), run 129 s
+Top-level test      not run     stopped in the cell expansion, see below            ``netlist-test``
+==================  ==========  ==================================================  ===================
+
+The pass of ``netlist-xstart`` was obtained before the check before the first
+clock edge was added, and the testbench as it stands has not been run on the
+netlist. Its compile was stopped when the machine ran out of memory. The
+added check was tried only on small stand-in modules of the top's ports, one
+driving X and one with early readies, which it failed, and one with the
+specified reset values, which it passed.
+
+To see whether the check can fail on the netlist, a copy was made by hand with
+the asynchronous reset of ``u_regs.pready_q``, the flop behind
+``s_apb_pready``, tied inactive. The testbench as first written passed on it
+(compile 157 s, run 470 s), because the input of that flop is 0 in reset and
+the first clock edge in reset loads it. No planted fault has yet been caught
+on the netlist. A copy with the reset of ``u_axi_port.aw_valid_q`` removed,
+a flop that holds its value, was prepared, but its compile was stopped for
+lack of memory.
+
+``netlist-test`` has not produced a result. Its first step, the Liberty
+expansion of the netlist in Yosys, was stopped by the kernel when the machine
+ran out of memory, with Yosys at 7.0 GB after 6.5 minutes while it read the
+155 MB netlist. The top-level test has therefore not been run on the netlist.

@@ -167,6 +167,8 @@ Other targets:
 | `model`        | both Murphi models with rumur (outside CI)                          |
 | `synth`        | every unit and the top synthesized to ASAP7, setup and hold timed with OpenSTA (outside CI) |
 | `pnr`          | every unit laid out with the stock OpenROAD flow (outside CI)       |
+| `netlist-test` | the small build synthesized flat to ASAP7 cells, run through the top-level test `regs_domains` in Verilator (outside CI) |
+| `netlist-xstart` | the same netlist started from X in Icarus, every control output known in reset and after it (outside CI) |
 
 The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2),
 slices3 (16, 3, 8) and odd (10, 2, 5). The tools are Verilator 5.052,
@@ -352,9 +354,20 @@ Requirement conflicts and misses:
   applies to the register block's result. The constraints need the unit's
   clock-tree latency on the port delays (a virtual clock) before the ring and
   the register block are run again. The memory port, crossbar, L1, walker
-  pool and slice have not been laid out. The netlist checks (a top-level test
-  on the synthesized small build, and an X-start reset check in Icarus) do
-  not exist yet.
+  pool and slice have not been laid out.
+- Netlist checks (outside CI, small build only, `doc/verification.rst`):
+  the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
+  106 minutes here). Started from X in Icarus, every control output was
+  known in reset and after it and took its specified reset value (`make
+  netlist-xstart`, passed, 180 s to compile and 129 s to run). That run
+  predates the check before the first clock edge, and the testbench as it
+  stands has not been run on the netlist, because its compile needs about 10
+  GB and was stopped when the machine ran out of memory. A copy of the
+  netlist with the reset of the `s_apb_pready` flop removed passed the
+  earlier check, since reset logic loads that flop at the first clock edge,
+  so no planted fault has yet been caught on the netlist. `make netlist-test`
+  has no result: its cell expansion was stopped at 7.0 GB by the same memory
+  shortage, and the top-level test has not been run on the netlist.
 - `make synth-top` has not been run since it moved to the OpenSTA timing
   models of the units. Those models carry only the late delay of each arc,
   so hold between units rests on the minimum port delays of the unit runs.
