@@ -242,26 +242,24 @@ Check               Result      Figures                                         
 Synthesis           written     995,709 cells, 128,707 flops (8,840 with            ``netlist-synth``
                                 asynchronous reset), 112 macros, 106 min wall,
                                 4.0 GB peak
-Reset from X        passed      16 outputs (40 bits) in 8 reset and 64 idle         ``netlist-xstart``
-                                cycles, compile 180 s (10 GB peak), run 129 s
+Reset from X        passed      16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
+                                reset and 64 idle cycles, compile 158 s (10 GB
+                                peak), run 167 s
 Top-level test      not run     stopped in the cell expansion, see below            ``netlist-test``
 ==================  ==========  ==================================================  ===================
 
-The pass of ``netlist-xstart`` was obtained before the check before the first
-clock edge was added, and the testbench as it stands has not been run on the
-netlist. Its compile was stopped when the machine ran out of memory. The
-added check was tried only on small stand-in modules of the top's ports, one
-driving X and one with early readies, which it failed, and one with the
-specified reset values, which it passed.
-
-To see whether the check can fail on the netlist, a copy was made by hand with
-the asynchronous reset of ``u_regs.pready_q``, the flop behind
-``s_apb_pready``, tied inactive. The testbench as first written passed on it
-(compile 157 s, run 470 s), because the input of that flop is 0 in reset and
-the first clock edge in reset loads it. No planted fault has yet been caught
-on the netlist. A copy with the reset of ``u_axi_port.aw_valid_q`` removed,
-a flop that holds its value, was prepared, but its compile was stopped for
-lack of memory.
+To see whether the check can fail on the netlist, copies were made by hand
+with the asynchronous reset of one flop tied inactive. With the reset of
+``u_regs.pready_q``, the flop behind ``s_apb_pready``, removed, the testbench
+as first written, without the check before the first edge, passed (compile
+157 s, run 470 s), because the input of that flop is 0 in reset and the first
+clock edge in reset loads it. With the reset of ``u_axi_port.aw_valid_q``
+removed, the present testbench failed with ``m_axi_awvalid is x`` before the
+first edge and named ``m_axi_awvalid`` as the failing output (compile 166 s,
+run 176 s). That flop too is loaded in reset, so the check before the first
+edge is the only one that saw it. The present testbench also
+fails on the ``u_regs.pready_q`` copy, with ``s_apb_pready is x`` before the
+first edge (compile 191 s, run 161 s).
 
 ``netlist-test`` has not produced a result. Its first step, the Liberty
 expansion of the netlist in Yosys, was stopped by the kernel when the machine

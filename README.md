@@ -357,17 +357,17 @@ Requirement conflicts and misses:
   pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
-  106 minutes here). Started from X in Icarus, every control output was
-  known in reset and after it and took its specified reset value (`make
-  netlist-xstart`, passed, 180 s to compile and 129 s to run). That run
-  predates the check before the first clock edge, and the testbench as it
-  stands has not been run on the netlist, because its compile needs about 10
-  GB and was stopped when the machine ran out of memory. A copy of the
-  netlist with the reset of the `s_apb_pready` flop removed passed the
-  earlier check, since reset logic loads that flop at the first clock edge,
-  so no planted fault has yet been caught on the netlist. `make netlist-test`
-  has no result: its cell expansion was stopped at 7.0 GB by the same memory
-  shortage, and the top-level test has not been run on the netlist.
+  106 minutes here). Started from X in Icarus, every control output is known
+  before the first clock edge, in reset and after it, and takes its
+  specified reset value (`make netlist-xstart`, passed, 158 s to compile
+  with a 10 GB peak and 167 s to run). Copies of the netlist with the reset
+  of the AW valid flop or of the `s_apb_pready` flop removed fail it, but
+  only through the check before the first clock edge, because reset logic
+  loads both flops at the first edge in reset. The check sees only flops that reach a control output while
+  the block idles. `make netlist-test` has no result: its first step, which
+  replaces every cell by its Liberty function for Verilator, was stopped by
+  the kernel at 7.0 GB when the shared machine ran out of memory, so the
+  top-level test has not been run on the netlist.
 - `make synth-top` has not been run since it moved to the OpenSTA timing
   models of the units. Those models carry only the late delay of each arc,
   so hold between units rests on the minimum port delays of the unit runs.
