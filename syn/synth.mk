@@ -83,11 +83,11 @@ synth:
 	if [ -n "$$failed" ]; then echo "synthesis or timing failed:$$failed"; exit 1; fi
 	@$(PASS)
 
-# Setup slack per group at the slow corner, the worst black-box path against
-# the unit budgets, and the worst hold slack of both corners.
+# Setup slack per group at the slow corner, the worst path that starts or
+# ends at a unit model, and the worst hold slack at each corner.
 synth-table:
-	@printf '%-6s %8s %10s %6s %9s %9s %9s %9s %9s %-11s %s\n' unit cells area macros \
-	  in2reg reg2reg reg2out in2out boxes hold result
+	@printf '%-6s %8s %10s %6s %9s %9s %9s %9s %9s %9s %9s %s\n' unit cells area macros \
+	  in2reg reg2reg reg2out in2out boxes "hold ss" "hold ff" result
 	@for unit in $(SYN_UNITS) top; do \
 	  dir=$(BUILD)/synth-$$unit; \
 	  if [ -f $$dir/table.txt ]; then cat $$dir/table.txt; \

@@ -34,8 +34,9 @@ foreach lib [concat $slow_libs $fast_libs $slow_models $fast_models] {
     read_liberty $lib
   }
 }
+# A unit instance without a model must stop the run, not become an empty box.
 read_verilog $out/$top.v
-link_design $top
+link_design -no_black_boxes $top
 
 set scenes slow
 define_scene slow -mode default -liberty [concat $slow_libs $slow_models]
@@ -78,18 +79,26 @@ foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*
 set box_refs {}
 foreach lib $slow_models {
   set channel [open $lib r]
-  regexp {library\s*\(\s*(\S+?)\s*\)} [read $channel] -> library
+  set found [regexp {library\s*\(\s*(\S+?)\s*\)} [read $channel] -> library]
   close $channel
-  foreach lib_cell [get_lib_cells -quiet $library/*] {
-    lappend box_refs [get_name $lib_cell]
+  set lib_cells [expr {$found ? [get_lib_cells -quiet $library/*] : {}}]
+  if {[llength $lib_cells] != 1} {
+    error "unit model $lib does not hold exactly one cell"
   }
+  lappend box_refs [get_name [lindex $lib_cells 0]]
 }
 set box_cells {}
 if {[llength $box_refs] > 0} {
+  set unused $box_refs
   foreach cell [get_cells -quiet -hierarchical *] {
-    if {[lsearch -exact $box_refs [get_property $cell ref_name]] >= 0} {
+    set ref [get_property $cell ref_name]
+    if {[lsearch -exact $box_refs $ref] >= 0} {
       lappend box_cells $cell
+      set unused [lsearch -all -inline -not -exact $unused $ref]
     }
+  }
+  if {[llength $unused] > 0} {
+    error "unit models without an instance in $top: $unused"
   }
 }
 
@@ -241,6 +250,7 @@ foreach row $setup_rows {
 }
 
 set worst_hold {}
+set scene_hold [dict create]
 foreach row $hold_rows {
   set group [lindex $row 0]
   foreach scene $scenes entry [lrange $row 1 end] {
@@ -253,6 +263,9 @@ foreach row $hold_rows {
     }
     if {$worst_hold eq "" || $slack < [lindex $worst_hold 0]} {
       set worst_hold [list $slack $scene $group $start $end]
+    }
+    if {![dict exists $scene_hold $scene] || $slack < [dict get $scene_hold $scene]} {
+      dict set scene_hold $scene $slack
     }
   }
 }
@@ -340,9 +353,14 @@ set slacks {}
 foreach row [lrange $setup_rows 0 3] {
   lappend slacks [or_dash [lindex [lindex $row 1] 0]]
 }
+set scene_slacks {}
+foreach scene {slow fast} {
+  lappend scene_slacks [or_dash [expr {[dict exists $scene_hold $scene]
+                                       ? [dict get $scene_hold $scene] : ""}]]
+}
 set table_file [open $out/table.txt w]
-puts $table_file [format "%-6s %8s %10s %6s %9s %9s %9s %9s %9s %-11s %s" $unit $cells $area \
-  $macro_count {*}$slacks [or_dash $worst_box] $hold_text \
+puts $table_file [format "%-6s %8s %10s %6s %9s %9s %9s %9s %9s %9s %9s %s" $unit $cells $area \
+  $macro_count {*}$slacks [or_dash $worst_box] {*}$scene_slacks \
   [expr {[llength $failures] > 0 ? "FAIL" : "met"}]]
 close $table_file
 
