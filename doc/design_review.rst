@@ -61,10 +61,11 @@ S6   Round-robin slot admission lets an address fence take     missed target    
      about 73 cycles.                                                                 robin within one cycle.
 C1   Page P sits in two L1 entries, one with D clear and       lost or duplicate      The slow-miss bits are computed per entry beside the       ``unit-l1``
      one with D set, or a drain rewrites the hit entry         response               tag compare and selected by the same hit vector as the     (``l1_store_dirty_drain_in_request``,
-     between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit.    ``l1_store_stream_one_copy``,
-     registered slow-miss vector says miss while the                                  A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
-     selected entry says hit, so a store gets two                                     rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
-     responses or none, or a store stream adds copies of P.                                                                                      ``a_one_copy_after_replace``,
+     between the request and the response cycle. The                                  entry data. A drain in the request cycle drops the hit,    ``l1_store_stream_one_copy``,
+     registered slow-miss vector says miss while the                                  unless it keeps the entry's page, sizes and permissions.   ``l1_store_stream_hits_after_fill``,
+     selected entry says hit, so a store gets two                                     A slow miss records the entry it hit, and its fill         ``l1_slow_join_in_drain``),
+     responses or none, or a store stream adds copies of P.                           rewrites that entry while it still holds the page.         checker ``a_slow_summary`` and
+                                                                                                                                                 ``a_one_copy_after_replace``,
                                                                                                                                                  ``top-*-l1_store_d_clear_then_set``,
                                                                                                                                                  ``top-*-l1_store_stream_one_copy``
 C2   With hardware A/D updates disabled, a store hits an       hang                   With updates disabled a VS-stage D clear is a page         ``unit-l1``
@@ -81,10 +82,10 @@ C3   The ASID sweep reads a duplicate-tag row in the cycle a   data corruption, 
                                                                                       epoch again. Valid bits and context tags are sampled with  ``lookup_fill_same_row``),
                                                                                       the read.                                                  ``top-*-slice_row_collision``
 C4   A walk has put its exclusive write of a VS-stage D bit    data corruption,       A marked walk issues no write, the port withdraws a write  ``unit-walker`` (held write,
-     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, mark between
-     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      exclusive read and write,
-     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  drains),
-     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi``,
+     on the bus. The hypervisor write-protects the guest       isolation              not yet presented, and a presented write holds the pool's  withdrawn write, write due in
+     page-table page in the G stage for dirty logging and                             done for the covering message until its response. The      the arrival cycle, mark between
+     fences. The pool marks the walk and reports done, the                            specification states the write-response latency for which  exclusive read and write, drains),
+     fence is acknowledged, and the write then lands with                             the shootdown bounds hold (8 and 244 cycles). A marked     ``unit-axi`` (mark in the grant cycle),
      EXOKAY, because nothing stored to the PTE itself.                                walk waiting on a read returns at once, and the read       ``top-*-ring_ad_write_slow_response``,
                                                                                       drains on the walker's other ID.                           ``top-*-axi_sixteen_outstanding``
 ===  ========================================================  =====================  =========================================================  ==============================
