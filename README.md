@@ -262,33 +262,46 @@ data. Every row is killed by its test in CI (`mutant-<id>`); no row is waived. R
 
 Each unit is synthesized at its default size by `make synth-<unit>` (Yosys
 with ABC to ASAP7 RVT cells, arrays over 4,096 bits in fakeregfile macros)
-and timed by OpenSTA before placement with an ideal clock: setup at the slow
-corner with a 250 ps margin, hold at the slow and fast corners. Unit ports
-carry the unit port budgets of the specification. `make synth-l1` and `make
-synth-slice` also print cells and flops per module. Each unit run writes
-OpenSTA timing models of the unit (`write_timing_model`, slow and fast), and
-`make synth-top` times the top against them. Slack is in ps and area in um2.
+and timed by OpenSTA before placement with an ideal clock. Setup is timed at
+the slow corner (WC) and fails under a 250 ps margin. Hold is timed at the
+slow and fast (BC) corners and fails below zero. Unit ports carry the unit
+port budgets of the specification. `make synth-l1` and `make synth-slice`
+also print cells and flops per module. Each unit run ends by writing OpenSTA
+timing models of the unit (`write_timing_model`, one per corner).
+`make synth-top` synthesizes only the top's own logic and times it with
+every unit instance replaced by the models of its own run, so the paths
+between units are timed with the units' own delays. It stops when a model
+is missing or has no instance, when a report cannot be parsed, or when a
+path is under the margin.
 
-| Unit | Cells | Area | Macros | in2reg | reg2reg | reg2out | in2out | Worst hold | Target |
-|------|------:|-----:|-------:|-------:|--------:|--------:|-------:|-----------:|--------|
-| regs | 7058 | 1098.5 | 0 | 887.3 | 1774.7 | 602.7 | - | -1.3 fast | `synth-regs` |
-| ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
-| axi | 9367 | 1475.8 | 0 | 553.0 | 1879.8 | 535.8 | - | -2.8 fast | `synth-axi` |
-| xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
-| l1 | 70820 | 9695.6 | 0 | 274.9 | 731.2 | 304.3 | - | 36.7 fast | `synth-l1` |
-| pool | 190437 | 28226.1 | 0 | 621.9 | 663.3 | 588.7 | 352.2 | 30.6 slow | `synth-pool` |
-| slice | 285207 | 49425.1 | 112 | 446.8 | 389.4 | 602.9 | - | 19.8 fast | `synth-slice` |
+The table below gives the last run of each unit on the RTL of this
+repository. Slack is in ps and area in um2.
 
-The whole block, all units together, is not synthesized in one run (too
-large for this machine), and `synth-top` has not been run since it moved to
-the extracted models. Setup is met with the margin on every unit. Hold fails
-on one register-block port and on the AW and W outputs of the memory port
-before placement (see known issues). Every row is from a run of the RTL in
-this repository, except that the regs, ring and xbar rows come from an
-earlier `make synth` run whose RTL has not changed since. The walker pool's
-in2out path is the mark that it passes to the memory port in the cycle a
-message arrives, and the axi in2reg path is the same mark at the port. `synth-slice` took
-about 33 minutes here.
+| Unit  | Cells  | Area    | Macros | in2reg | reg2reg | reg2out | in2out | Hold WC | Hold BC | Target        |
+|-------|-------:|--------:|-------:|-------:|--------:|--------:|-------:|--------:|--------:|---------------|
+| regs  |   7058 |  1098.5 |      0 |  887.3 |  1774.7 |   602.7 |      - |    51.3 |    -1.3 | `synth-regs`  |
+| ring  |  18018 |  2602.7 |      0 |  938.9 |   997.4 |   455.8 |      - |    52.0 |    35.2 | `synth-ring`  |
+| axi   |   9367 |  1475.8 |      0 |  553.0 |  1879.8 |   535.8 |      - |    46.1 |    -2.8 | `synth-axi`   |
+| xbar  | 144976 | 17359.0 |      0 |  938.3 |  1659.9 |  1071.6 |  342.4 |    77.8 |    36.4 | `synth-xbar`  |
+| l1    |  70820 |  9695.6 |      0 |  274.9 |   731.2 |   304.3 |      - |    45.2 |    36.7 | `synth-l1`    |
+| pool  | 190437 | 28226.1 |      0 |  621.9 |   663.3 |   588.7 |  352.2 |    30.6 |    32.7 | `synth-pool`  |
+| slice | 285207 | 49425.1 |    112 |  446.8 |   389.4 |   602.9 |      - |    29.4 |    19.8 | `synth-slice` |
+
+Setup meets the margin on every unit. Hold fails before placement on
+`s_apb_pslverr` of the register block and on the AW and W outputs of the
+memory port (see known issues). The walker pool's in2out path is the mark
+that it passes to the memory port in the cycle a message arrives, and the
+memory port's in2reg path is the same mark at the port. `synth-slice` took
+about 55 minutes and `synth-l1` about 32 minutes on a machine shared with
+other runs.
+
+The crossbar row is taken from the reports that `make synth-xbar` printed
+before it was stopped in `write_timing_model`, after about an hour without
+a model. The crossbar is a combinational network between 24,294 input bits
+and 22,460 output bits with 128 flops. Its first timing update alone took
+27 minutes, and the model repeats a timing search from every input bit and
+edge. Without the crossbar's models `make synth-top` stops at its model
+check, so the top has not been timed and no top row is given.
 
 The slice's budget is under 300,000 standard cells. Of its 21,936 flops,
 8,192 stay in flops by design: the valid bits (1,280), the 5-bit context
@@ -351,11 +364,15 @@ Requirement conflicts and misses:
   pool and slice have not been laid out. The netlist checks (a top-level test
   on the synthesized small build, and an X-start reset check in Icarus) do
   not exist yet.
-- `make synth-top` has not been run since it moved to the OpenSTA timing
-  models of the units. Those models carry only the late delay of each arc,
-  so hold between units rests on the minimum port delays of the unit runs.
-  The whole block is not synthesized in one run. The thinnest setup path
-  before placement is in the L1 (274.9 ps, `synth-l1`).
+- `make synth-top` has not completed since it moved to the OpenSTA timing
+  models of the units. `make synth-xbar` does not finish writing the
+  crossbar's models (see Synthesis and timing), so the top stops at its
+  model check, and paths between units are timed only against the unit
+  port budgets of each unit run. When the top does run, the models carry
+  only the late delay of each arc, so hold between units rests on the
+  minimum port delays of the unit runs. The whole block is not synthesized
+  in one run. The thinnest setup path before placement is in the L1
+  (274.9 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: the one `.ci/run` on the merged RTL took 2,330 s of wall time
