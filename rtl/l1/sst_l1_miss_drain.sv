@@ -73,6 +73,7 @@ module sst_l1_miss_drain
   logic            [   N_TAGS-1:0] drain_waiters;
   logic            [   N_TAGS-1:0] drain_complete;
   logic                            drain_final_guest_fault;
+  logic                            drain_ad_write_denied;
   sst_completion_t                 drain_cpl;
   logic            [   N_TAGS-1:0] drain_stay;
   logic            [   N_TAGS-1:0] drain_resend_tag;
@@ -107,6 +108,10 @@ module sst_l1_miss_drain
                                 && !drain_result.fault_implicit
                                 && drain_ctx.s1_mode != MODE_BARE;
 
+  assign drain_ad_write_denied = drain_result.fault == FAULT_GUEST_PAGE
+                              && drain_result.fault_implicit
+                              && drain_result.ad_write_checked;
+
   // ---------------------------------------------------------------------------
   // Waiter verdicts
   // ---------------------------------------------------------------------------
@@ -125,41 +130,43 @@ module sst_l1_miss_drain
     end
     for (int unsigned tag = 0; tag < N_TAGS; tag++) begin
       sst_fault_e verdict;
+      logic       s1_denied;
       logic       s1_ad_missing;
-      verdict = FAULT_NONE;
-      s1_ad_missing = 1'b0;
+      logic       stay;
+      s1_denied = sst_check_access(tag_attr[tag], drain_host_ctx, drain_result.leaf) != FAULT_NONE;
+      s1_ad_missing = !sst_ad_ok(tag_attr[tag].access, drain_host_ctx, drain_result.leaf);
+      stay = 1'b0;
+
+      // A waiter that needs the VS-stage A/D write is answered by the G-stage
+      // check of that write, which comes after its first-stage check and
+      // before the final GPA is translated. When the walk did not make that
+      // check, or the waiter needs the final translation that the walk did
+      // not make, the waiter is sent again with its own access.
       if (drain_result.fault != FAULT_NONE) begin
         verdict = drain_result.fault;
-
-        // The first stage is checked before the final GPA is translated, so a
-        // waiter that its own VS-stage leaf denies takes the page fault.
-        if (drain_final_guest_fault && (sst_check_access(
-                tag_attr[tag], drain_host_ctx, drain_result.leaf
-            ) != FAULT_NONE || (!ad_enable && !sst_ad_ok(
-                tag_attr[tag].access, drain_host_ctx, drain_result.leaf
-            )))) begin
-          verdict = FAULT_PAGE;
+        if (drain_ad_write_denied) begin
+          if (s1_denied) verdict = FAULT_PAGE;
+          else stay = !s1_ad_missing;
+        end else if (drain_final_guest_fault) begin
+          if (s1_denied || (!ad_enable && s1_ad_missing)) verdict = FAULT_PAGE;
+          else stay = ad_enable && s1_ad_missing && !drain_result.ad_write_checked;
         end
       end else begin
         verdict = sst_check_access(tag_attr[tag], drain_ctx, drain_result.leaf);
 
         // Without hardware updates a missing VS-stage A or D bit faults before
         // the final GPA is translated, so it wins over a G-stage denial.
-        if (verdict == FAULT_GUEST_PAGE && !ad_enable && !sst_ad_ok(
-                tag_attr[tag].access, drain_host_ctx, drain_result.leaf
-            )) begin
-          verdict = FAULT_PAGE;
+        if (verdict == FAULT_GUEST_PAGE && s1_ad_missing) begin
+          if (!ad_enable) verdict = FAULT_PAGE;
+          else stay = !drain_result.ad_write_checked;
         end else if (verdict == FAULT_NONE && !sst_ad_ok(
                 tag_attr[tag].access, drain_ctx, drain_result.leaf
             )) begin
-          if (ad_enable) begin
-            drain_stay[tag] = drain_waiters[tag];
-          end else begin
-            s1_ad_missing = !sst_ad_ok(tag_attr[tag].access, drain_host_ctx, drain_result.leaf);
-            verdict = s1_ad_missing ? FAULT_PAGE : FAULT_GUEST_PAGE;
-          end
+          if (ad_enable) stay = 1'b1;
+          else verdict = s1_ad_missing ? FAULT_PAGE : FAULT_GUEST_PAGE;
         end
       end
+      drain_stay[tag] = drain_waiters[tag] && stay;
       drain_complete[tag] = drain_waiters[tag] && !drain_stay[tag] && !drain_drop;
       if (drain_complete[tag]) drain_cpl.fault[tag] = verdict;
     end

@@ -414,13 +414,14 @@ module sst_l2_slice
 
   always_ff @(posedge clk) begin
     if (compare_valid_q) begin
-      slice_xbar_lookup.l1                        <= compare_req_q.l1;
-      slice_xbar_lookup.entry                     <= compare_req_q.entry;
-      slice_xbar_lookup.rsp.retry                 <= retry;
-      slice_xbar_lookup.rsp.result.fault          <= FAULT_NONE;
-      slice_xbar_lookup.rsp.result.fault_gpa      <= '0;
-      slice_xbar_lookup.rsp.result.fault_implicit <= 1'b0;
-      slice_xbar_lookup.rsp.result.leaf           <= retry ? '0 : hit_leaf;
+      slice_xbar_lookup.l1                          <= compare_req_q.l1;
+      slice_xbar_lookup.entry                       <= compare_req_q.entry;
+      slice_xbar_lookup.rsp.retry                   <= retry;
+      slice_xbar_lookup.rsp.result.fault            <= FAULT_NONE;
+      slice_xbar_lookup.rsp.result.fault_gpa        <= '0;
+      slice_xbar_lookup.rsp.result.fault_implicit   <= 1'b0;
+      slice_xbar_lookup.rsp.result.ad_write_checked <= 1'b0;
+      slice_xbar_lookup.rsp.result.leaf             <= retry ? '0 : hit_leaf;
     end
   end
 

@@ -248,10 +248,14 @@ package sst_pkg;
     logic [PPN_W-1:0] gppn;
   } sst_leaf_t;
 
+  // ad_write_checked: the G stage was checked for the A/D write of the
+  // VS-stage leaf PTE. The write was denied when the result is an implicit
+  // guest-page fault, and would be permitted otherwise.
   typedef struct packed {
     sst_fault_e      fault;
     logic [PA_W-1:0] fault_gpa;
     logic            fault_implicit;
+    logic            ad_write_checked;
     sst_leaf_t       leaf;
   } sst_result_t;
 

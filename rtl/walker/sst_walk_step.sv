@@ -175,6 +175,7 @@ module sst_walk_step
   sst_fault_e                    fault;
   logic           [    PA_W-1:0] fault_gpa;
   logic                          fault_implicit;
+  logic                          ad_write_denied;
   logic                          g_begin;
   logic           [    PA_W-1:0] g_begin_gpa;
   sst_g_goal_e                   g_begin_goal;
@@ -256,17 +257,18 @@ module sst_walk_step
   assign ad_failures_next = {1'b0, cur_q.ad_failures} + 1'b1;
 
   always_comb begin
-    action         = ACT_RESULT;
-    read_step      = STEP_S1_PTE;
-    read_addr      = cur_q.mem_addr;
-    ad_target      = cur_q.ad_target;
-    fault          = FAULT_NONE;
-    fault_gpa      = '0;
-    fault_implicit = 1'b0;
-    g_begin        = 1'b0;
-    g_begin_gpa    = '0;
-    g_begin_goal   = GOAL_LEAF;
-    s1_next_addr   = '0;
+    action          = ACT_RESULT;
+    read_step       = STEP_S1_PTE;
+    read_addr       = cur_q.mem_addr;
+    ad_target       = cur_q.ad_target;
+    fault           = FAULT_NONE;
+    fault_gpa       = '0;
+    fault_implicit  = 1'b0;
+    ad_write_denied = 1'b0;
+    g_begin         = 1'b0;
+    g_begin_gpa     = '0;
+    g_begin_goal    = GOAL_LEAF;
+    s1_next_addr    = '0;
 
     case (cur_q.step)
       // root of the first active stage, or the deepest cached table
@@ -302,9 +304,10 @@ module sst_walk_step
           end else if (read_leaf_write_denied) begin
             // The A/D write comes before the final GPA is translated, so its
             // fault wins over anything the G stage says about the access.
-            fault          = FAULT_GUEST_PAGE;
-            fault_gpa      = s1_pte_gpa;
-            fault_implicit = 1'b1;
+            fault           = FAULT_GUEST_PAGE;
+            fault_gpa       = s1_pte_gpa;
+            fault_implicit  = 1'b1;
+            ad_write_denied = 1'b1;
           end else if (g_active) begin
             g_begin = 1'b1;
             g_begin_gpa = {
@@ -393,9 +396,10 @@ module sst_walk_step
         end else if (need_s1_ad && g_active && !ptg_writable) begin
           // Only reached when the update enable was set after the leaf was
           // read. The write must still not go through a read-only page.
-          fault          = FAULT_GUEST_PAGE;
-          fault_gpa      = s1_pte_gpa;
-          fault_implicit = 1'b1;
+          fault           = FAULT_GUEST_PAGE;
+          fault_gpa       = s1_pte_gpa;
+          fault_implicit  = 1'b1;
+          ad_write_denied = 1'b1;
         end else if (need_s1_ad && g_active && !ptg_dirty) begin
           action    = ACT_EXCL_READ;
           ad_target = AD_PTG_WRITE;
@@ -471,10 +475,11 @@ module sst_walk_step
 
     // A marked walk stops here, so it starts no A/D update after the mark.
     if (marked) begin
-      action         = ACT_DROP;
-      fault          = FAULT_NONE;
-      fault_gpa      = '0;
-      fault_implicit = 1'b0;
+      action          = ACT_DROP;
+      fault           = FAULT_NONE;
+      fault_gpa       = '0;
+      fault_implicit  = 1'b0;
+      ad_write_denied = 1'b0;
     end
   end
 
@@ -584,13 +589,21 @@ module sst_walk_step
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  // VS-stage leaf of a nested walk whose final G-stage translation faults. The
-  // L1 checks every waiter's first stage against it, because that check comes
-  // before the guest-page fault.
+  // VS-stage leaf of a nested walk whose final G-stage translation or VS-stage
+  // A/D write faults. The L1 checks every waiter's first stage against it,
+  // because that check comes before either guest-page fault.
   sst_perm_t final_s1_perm;
   logic      final_g_fault;
+  logic      s1_leaf_fault;
+  logic      ad_write_checked;
 
   assign final_g_fault = s1_active && g_active && fault == FAULT_GUEST_PAGE && !fault_implicit;
+  assign s1_leaf_fault = final_g_fault || ad_write_denied;
+
+  // Waiters of another access type may need the A/D write that this walk
+  // did not, so the G-stage verdict on it goes back with every nested leaf.
+  assign ad_write_checked = s1_active && g_active && action == ACT_RESULT
+      && (ad_write_denied || (ptg_writable && (fault == FAULT_NONE || final_g_fault)));
 
   always_comb begin
     final_s1_perm   = sst_pte_perm(next.s1_pte);
@@ -616,10 +629,11 @@ module sst_walk_step
     step_rsp.dropped               = (action == ACT_DROP);
     step_rsp.result.fault          = fault;
     step_rsp.result.fault_gpa      = fault_gpa;
-    step_rsp.result.fault_implicit = fault_implicit;
+    step_rsp.result.fault_implicit   = fault_implicit;
+    step_rsp.result.ad_write_checked = ad_write_checked;
     if (action == ACT_RESULT && fault == FAULT_NONE) begin
       step_rsp.result.leaf = leaf;
-    end else if (action == ACT_RESULT && final_g_fault) begin
+    end else if (action == ACT_RESULT && s1_leaf_fault) begin
       step_rsp.result.leaf.s1_perm  = final_s1_perm;
       step_rsp.result.leaf.s1_level = sst_level_e'(next.s1_pte_level);
     end

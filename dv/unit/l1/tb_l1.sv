@@ -89,6 +89,7 @@ module tb_l1
     int               offset_count;
     bit               bulk;
     bit               g_fault;
+    bit               pte_read_only;
   } mapping_t;
 
   typedef struct {
@@ -226,6 +227,10 @@ module tb_l1
   int cover_fault_hit;
   int cover_slow;
   int cover_stay;
+  int cover_ad_denied_page;
+  int cover_ad_denied_guest;
+  int cover_ad_denied_stay;
+  int cover_ad_unchecked_stay;
   int cover_resend;
   int cover_fast;
   int cover_budget;
@@ -334,19 +339,58 @@ module tb_l1
     return FAULT_NONE;
   endfunction
 
-  // A guest-page fault of the final translation reaches only the requests
-  // that their own first stage permits.
-  function automatic sst_fault_e walk_fault_verdict(sst_attr_t attr, sst_ctx_t ctx,
-                                                    sst_result_t result);
+  function automatic sst_leaf_t s1_leaf(sst_perm_t s1_perm);
+    sst_leaf_t leaf;
+    leaf         = '0;
+    leaf.s1_perm = s1_perm;
+    return leaf;
+  endfunction
+
+  function automatic bit first_stage_denied(sst_attr_t attr, sst_ctx_t ctx, sst_perm_t s1_perm);
     sst_ctx_t first_stage;
-    if (result.fault != FAULT_GUEST_PAGE || result.fault_implicit) return result.fault;
-    if (ctx.s1_mode == MODE_BARE) return result.fault;
     first_stage      = ctx;
     first_stage.virt = 1'b0;
-    if (model_verdict(attr, first_stage, result.leaf) == FAULT_PAGE) return FAULT_PAGE;
-    // without hardware updates a missing VS-stage A or D faults in the first stage
-    if (!cfg.hw_ad_enable && !s1_ad_pass(attr.access, ctx, result.leaf)) return FAULT_PAGE;
-    return FAULT_GUEST_PAGE;
+    return model_verdict(attr, first_stage, s1_leaf(s1_perm)) == FAULT_PAGE;
+  endfunction
+
+  // Answer of one waiter to a walk made for another access, in the order of
+  // the privileged architecture: first stage, the VS-stage A/D write, then
+  // the final G stage. stays is set when the walk did not decide the
+  // waiter's answer, so the waiter must be sent again.
+  function automatic sst_fault_e waiter_verdict(sst_attr_t attr, sst_ctx_t ctx, sst_result_t result,
+                                                output bit stays);
+    sst_fault_e verdict;
+    bit         s1_denied;
+    bit         s1_needs_ad;
+    stays       = 1'b0;
+    s1_denied   = ctx.s1_mode != MODE_BARE && first_stage_denied(attr, ctx, result.leaf.s1_perm);
+    s1_needs_ad = !s1_ad_pass(attr.access, ctx, result.leaf);
+
+    // A/D write denied by the G stage
+    if (result.fault == FAULT_GUEST_PAGE && result.fault_implicit && result.ad_write_checked) begin
+      if (s1_denied) return FAULT_PAGE;
+      stays = !s1_needs_ad;
+      return FAULT_GUEST_PAGE;
+    end
+
+    // final G-stage fault
+    if (result.fault == FAULT_GUEST_PAGE && !result.fault_implicit && ctx.s1_mode != MODE_BARE) begin
+      if (s1_denied || (!cfg.hw_ad_enable && s1_needs_ad)) return FAULT_PAGE;
+      stays = cfg.hw_ad_enable && s1_needs_ad && !result.ad_write_checked;
+      return FAULT_GUEST_PAGE;
+    end
+    if (result.fault != FAULT_NONE) return result.fault;
+
+    // leaf
+    verdict = model_verdict(attr, ctx, result.leaf);
+    if (verdict == FAULT_GUEST_PAGE && s1_needs_ad) begin
+      if (!cfg.hw_ad_enable) return FAULT_PAGE;
+      stays = !result.ad_write_checked;
+    end else if (verdict == FAULT_NONE && (s1_needs_ad || !g_ad_pass(attr.access, ctx, result.leaf))) begin
+      if (cfg.hw_ad_enable) stays = 1'b1;
+      else verdict = s1_needs_ad ? FAULT_PAGE : FAULT_GUEST_PAGE;
+    end
+    return verdict;
   endfunction
 
   function automatic bit s1_ad_pass(sst_access_e access, sst_ctx_t ctx, sst_leaf_t leaf);
@@ -500,6 +544,8 @@ module tb_l1
     map.offset_count = offset_count;
     map.bulk         = bulk;
     map.g_fault      = 1'b0;
+    map.pte_read_only = g_active(contexts[context_index]) && contexts[context_index].s1_mode != MODE_BARE
+        && ($urandom_range(0, 3) == 0);
     maps.push_back(map);
   endfunction
 
@@ -551,6 +597,24 @@ module tb_l1
     end
     offset = request.vpn - maps[index].base;
 
+    // The G stage checks the VS-stage A/D write after the first stage and
+    // before the final address, for the walk's own access only.
+    if (maps[index].pte_read_only && cfg.hw_ad_enable && !first_stage_denied(
+            request.attr, request.ctx, maps[index].s1_perm
+        ) && !s1_ad_pass(
+            request.attr.access, request.ctx, s1_leaf(maps[index].s1_perm)
+        )) begin
+      rsp.result.fault            = FAULT_GUEST_PAGE;
+      rsp.result.fault_gpa        = {maps[index].gppn + PPN_W'('h100), 12'h3f8};
+      rsp.result.fault_implicit   = 1'b1;
+      rsp.result.ad_write_checked = 1'b1;
+      rsp.result.leaf.s1_perm     = maps[index].s1_perm;
+      rsp.result.leaf.s1_level    = maps[index].s1_level;
+      return rsp;
+    end
+    rsp.result.ad_write_checked = g_active(request.ctx) && request.ctx.s1_mode != MODE_BARE
+        && !maps[index].pte_read_only;
+
     // a fault of the final G-stage translation carries the VS-stage leaf
     if (maps[index].g_fault) begin
       rsp.result.fault         = FAULT_GUEST_PAGE;
@@ -560,9 +624,10 @@ module tb_l1
       return rsp;
     end
     if ($urandom_range(0, 99) < fault_pct) begin
-      rsp.result.fault          = sst_fault_e'($urandom_range(1, 3));
-      rsp.result.fault_gpa      = PA_W'({$urandom(), $urandom()});
-      rsp.result.fault_implicit = $urandom_range(0, 1);
+      rsp.result.fault            = sst_fault_e'($urandom_range(1, 3));
+      rsp.result.fault_gpa        = PA_W'({$urandom(), $urandom()});
+      rsp.result.fault_implicit   = $urandom_range(0, 1);
+      rsp.result.ad_write_checked = 1'b0;
       if (rsp.result.fault == FAULT_GUEST_PAGE && !rsp.result.fault_implicit) begin
         rsp.result.leaf.s1_perm  = maps[index].s1_perm;
         rsp.result.leaf.s1_level = maps[index].s1_level;
@@ -1071,25 +1136,15 @@ module tb_l1
       // drain of the plain join cycle may complete the request or keep it.
       if (groups[index].waiters[tag] && tag_join_min[tag] <= cycle) begin
         bit stays;
-        stays = 1'b0;
-        if (result.fault != FAULT_NONE) begin
-          verdicts[tag] = walk_fault_verdict(tag_attr[tag], groups[index].ctx, result);
-        end else begin
-          verdicts[tag] = model_verdict(tag_attr[tag], groups[index].ctx, result.leaf);
-          if (verdicts[tag] == FAULT_GUEST_PAGE && !cfg.hw_ad_enable && !s1_ad_pass(
-                  tag_attr[tag].access, groups[index].ctx, result.leaf
-              )) begin
-            verdicts[tag] = FAULT_PAGE;
-          end else if (verdicts[tag] == FAULT_NONE) begin
-            bit s1_pass;
-            bit g_pass;
-            s1_pass = s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf);
-            g_pass  = g_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf);
-            if (!s1_pass || !g_pass) begin
-              if (cfg.hw_ad_enable) stays = 1'b1;
-              else verdicts[tag] = s1_pass ? FAULT_GUEST_PAGE : FAULT_PAGE;
-            end
-          end
+        verdicts[tag] = waiter_verdict(tag_attr[tag], groups[index].ctx, result, stays);
+        if (result.ad_write_checked && result.fault_implicit) begin
+          if (stays) cover_ad_denied_stay++;
+          else if (verdicts[tag] == FAULT_PAGE) cover_ad_denied_page++;
+          else cover_ad_denied_guest++;
+        end else if (stays && result.fault != FAULT_NONE) begin
+          cover_ad_unchecked_stay++;
+        end else if (stays && model_verdict(tag_attr[tag], groups[index].ctx, result.leaf) != FAULT_NONE) begin
+          cover_ad_unchecked_stay++;
         end
         if (stays) begin
           cover_stay++;
@@ -1851,6 +1906,9 @@ module tb_l1
   int special_global;
   int special_join;
   int special_stay;
+  int special_ad_dirty;
+  int special_ad_access;
+  int special_ad_guest;
 
   task automatic build_world();
     int count;
@@ -1913,6 +1971,23 @@ module tb_l1
     maps[maps.size()-1].s1_perm = '{r: 1, w: 0, x: 1, u: 0, g: 0, a: 1, d: 0};
     maps[maps.size()-1].g_fault = 1'b1;
     special_final_guest = maps.size() - 1;
+    // VS-stage leaves whose PTE page the G stage keeps read-only
+    add_mapping(3, 'h3b, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 0};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 1, u: 1, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].pte_read_only = 1'b1;
+    special_ad_dirty = maps.size() - 1;
+    add_mapping(3, 'h3c, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 1, u: 0, g: 0, a: 0, d: 0};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 1, x: 1, u: 1, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].pte_read_only = 1'b1;
+    special_ad_access = maps.size() - 1;
+    add_mapping(3, 'h3d, LEVEL_4K, 0, 0, 1, 1'b0);
+    maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 0};
+    maps[maps.size()-1].g_perm = '{r: 1, w: 0, x: 0, u: 1, g: 0, a: 1, d: 1};
+    maps[maps.size()-1].pte_read_only = 1'b1;
+    special_ad_guest = maps.size() - 1;
+
     add_mapping(3, 'h600, LEVEL_2M, 0, 7, 2, 1'b0);
     maps[maps.size()-1].level = LEVEL_4K;
     maps[maps.size()-1].s1_perm = '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 1};
@@ -2325,6 +2400,26 @@ module tb_l1
       fail("first-stage check on a final G-stage fault not reached");
     end
 
+    // VS-stage A/D write that the G stage denies, with merged waiters of
+    // other access types: a store's walk on a D-clear leaf with a load and a
+    // fetch merged, an A-clear leaf, and a load's walk that leaves a merged
+    // store to find the denial on its own walk
+    directed_q.push_back(request_to(special_ad_dirty, 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_ad_dirty, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_ad_dirty, 0, ACCESS_FETCH, PRIV_S));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_ad_access, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_ad_access, 0, ACCESS_STORE, PRIV_S));
+    directed_q.push_back(request_to(special_ad_access, 0, ACCESS_FETCH, PRIV_U));
+    wait_idle(300);
+    directed_q.push_back(request_to(special_ad_guest, 0, ACCESS_LOAD, PRIV_S));
+    directed_q.push_back(request_to(special_ad_guest, 0, ACCESS_STORE, PRIV_S));
+    wait_idle(300);
+    if (cover_ad_denied_guest == 0 || cover_ad_denied_page == 0
+        || (!INSTRUCTION && (cover_ad_denied_stay == 0 || cover_ad_unchecked_stay == 0))) begin
+      fail("merged waiters of a denied VS-stage A/D write not reached");
+    end
+
     // A store that hits a D-clear entry and whose response cycle is the drain
     // cycle of the miss entry it joins completes in that drain. Stores keep
     // hitting the entry every cycle while the miss that sets D drains.
@@ -2664,6 +2759,9 @@ module tb_l1
              cover_fence_fill);
     $display("final G-stage faults given as page faults %0d, as guest-page faults %0d",
              cover_vs_denied, cover_vs_permitted);
+    $display("denied VS-stage A/D writes: page faults %0d, guest-page faults %0d, sent again %0d",
+             cover_ad_denied_page, cover_ad_denied_guest, cover_ad_denied_stay);
+    $display("sent again for an unchecked VS-stage A/D write %0d", cover_ad_unchecked_stay);
     $display("address faults %0d, full queue %0d, hits after replacement %0d, first-cycle %0d",
              cover_address_fault, cover_full, cover_loose_hit, cover_reset_first);
     $display("sends in an arrival cycle %0d, drops %0d (walk faults %0d), kept while watched %0d",

@@ -455,8 +455,8 @@ module tb_walker
   endfunction
 
   function automatic string out_text(model_out_t out);
-    return $sformatf("rewalk=%0b fault=%s gpa=%0h implicit=%0b %s", out.rewalk, out.fault.name(), out.fault_gpa,
-                     out.fault_implicit, leaf_text(out.leaf));
+    return $sformatf("rewalk=%0b fault=%s gpa=%0h implicit=%0b ad_checked=%0b %s", out.rewalk, out.fault.name(),
+                     out.fault_gpa, out.fault_implicit, out.ad_write_checked, leaf_text(out.leaf));
   endfunction
 
   function automatic model_out_t from_rsp(sst_walk_rsp_t rsp);
@@ -465,6 +465,7 @@ module tb_walker
     out.fault          = rsp.result.fault;
     out.fault_gpa      = addr_t'(rsp.result.fault_gpa);
     out.fault_implicit = rsp.result.fault_implicit;
+    out.ad_write_checked = rsp.result.ad_write_checked;
     out.leaf           = rsp.result.leaf;
     return out;
   endfunction
@@ -481,13 +482,15 @@ module tb_walker
     bit         leaf_checked;
 
     // the leaf is returned with every result except a rewalk and the faults
-    // that end the walk before the final guest-physical address is translated
+    // that end the walk before the VS-stage leaf is read
     leaf_checked = !got.rewalk && (got.fault == FAULT_NONE
-                                   || (got.fault == FAULT_GUEST_PAGE && !got.fault_implicit));
+                                   || (got.fault == FAULT_GUEST_PAGE && !got.fault_implicit)
+                                   || (got.fault == FAULT_GUEST_PAGE && got.ad_write_checked));
     if (exact_mode) begin
       expect_out = item.pre;
       ok = (got.rewalk == expect_out.rewalk) && (got.fault == expect_out.fault)
         && (got.fault_gpa == expect_out.fault_gpa) && (got.fault_implicit == expect_out.fault_implicit)
+        && (got.ad_write_checked == expect_out.ad_write_checked)
         && (!leaf_checked || got.leaf == expect_out.leaf);
     end else if (got.rewalk) begin
       expect_out = item.pre;
@@ -508,6 +511,7 @@ module tb_walker
       masked_expect.g_perm.d  = 0;
       ok = !expect_out.rewalk && (got.fault == expect_out.fault) && (got.fault_gpa == expect_out.fault_gpa)
         && (got.fault_implicit == expect_out.fault_implicit)
+        && (got.ad_write_checked == expect_out.ad_write_checked)
         && (!leaf_checked
             || ((masked_got == masked_expect)
                 && ad_between(item.pre.leaf.s1_perm, got.leaf.s1_perm, expect_out.leaf.s1_perm)
@@ -1330,9 +1334,17 @@ module tb_walker
       if (!item.got.fault_implicit) $fatal(1, "order GPF, store");
       run_one("D write denied before final G store denial", fine, 'h00024, ACCESS_STORE, FAULT_GUEST_PAGE, item);
       if (!item.got.fault_implicit || item.got.fault_gpa != 56'(leaf_table_gpa + 'h24 * 8)) $fatal(1, "D order GPF");
+
+      // the denial carries the VS-stage leaf, so merged waiters can be judged
+      if (!item.got.ad_write_checked || item.got.leaf.s1_level != LEVEL_4K
+          || item.got.leaf.s1_perm != '{r: 1, w: 1, x: 0, u: 0, g: 0, a: 1, d: 0}) begin
+        $fatal(1, "denied A/D write report");
+      end
       run_one("D clear, load needs no write", fine, 'h00024, ACCESS_LOAD, FAULT_NONE, item);
+      if (item.got.ad_write_checked) $fatal(1, "A/D write read-only page reported writable");
       run_one("A clear, VS leaf denies the store", fine, 'h00025, ACCESS_STORE, FAULT_GUEST_PAGE, item);
       if (item.got.fault_implicit || item.got.fault_gpa != 56'hc_0210 << 12) $fatal(1, "VS-denied order");
+      if (item.got.ad_write_checked) $fatal(1, "A/D write reported checked on a read-only page");
       run_one("A write denied before final GPA range", fine, 'h00026, ACCESS_LOAD, FAULT_GUEST_PAGE, item);
       if (!item.got.fault_implicit) $fatal(1, "order GPF, GPA range");
       cfg.hw_ad_enable = 0;
@@ -1340,6 +1352,11 @@ module tb_walker
       if (item.got.fault_implicit) $fatal(1, "order without hw A/D");
       cfg.hw_ad_enable = 1;
       mem.write(slot, mem.read(slot) | W);
+      run_one("D clear, load, A/D write permitted", fine, 'h00024, ACCESS_LOAD, FAULT_NONE, item);
+      if (!item.got.ad_write_checked) $fatal(1, "permitted A/D write not reported");
+      run_one("A clear, VS leaf denies the store, write permitted", fine, 'h00025, ACCESS_STORE,
+              FAULT_GUEST_PAGE, item);
+      if (!item.got.ad_write_checked || item.got.fault_implicit) $fatal(1, "permitted A/D write on a final GPF");
 
       // intermediate and leaf GPAs out of the Sv39x4 range
       builder.table_write(1, vs_fine + 1 * 8, make_pte(64'h200_0000_0000 >> 12, V));

@@ -183,6 +183,7 @@ package tb_walker_model_pkg;
     sst_fault_e fault;
     addr_t      fault_gpa;
     bit         fault_implicit;
+    bit         ad_write_checked;
     sst_leaf_t  leaf;
   } model_out_t;
 
@@ -336,7 +337,7 @@ package tb_walker_model_pkg;
       overlay.delete();
       updates.delete();
       failures  = 0;
-      out       = '{rewalk: 0, fault: FAULT_NONE, fault_gpa: 0, fault_implicit: 0, leaf: '0};
+      out       = '{rewalk: 0, fault: FAULT_NONE, fault_gpa: 0, fault_implicit: 0, ad_write_checked: 0, leaf: '0};
       ctx       = req.ctx;
       s1_active = ctx.s1_mode != MODE_BARE;
       g_active  = ctx.virt && ctx.g_mode != MODE_BARE;
@@ -413,6 +414,10 @@ package tb_walker_model_pkg;
           && permitted(req.attr, 1, 0, perm_of(s1_leaf), '0)
           && (!s1_leaf[6] || (store && !s1_leaf[7])) && !rd(ptg_addr)[2]) begin
         void'(stop(FAULT_GUEST_PAGE, s1_leaf_gpa, 1));
+        out.ad_write_checked = 1;
+        out.leaf.s1_perm     = perm_of(s1_leaf);
+        out.leaf.s1_perm.g   = s1_leaf[5] | global_bit;
+        out.leaf.s1_level    = sst_level_e'(s1_level);
         return out;
       end
 
@@ -421,6 +426,7 @@ package tb_walker_model_pkg;
       if (g_active) begin
         if (!g_walk(ctx, gpa_page << 12, 0)) begin
           if (s1_active && out.fault == FAULT_GUEST_PAGE) begin
+            out.ad_write_checked = rd(ptg_addr)[2];
             out.leaf.s1_perm   = perm_of(s1_leaf);
             out.leaf.s1_perm.g = s1_leaf[5] | global_bit;
             out.leaf.s1_level  = sst_level_e'(s1_level);
@@ -461,7 +467,8 @@ package tb_walker_model_pkg;
         end
       end
 
-      // leaf as returned
+      // leaf as returned, with the G-stage verdict on a VS-stage A/D write
+      out.ad_write_checked = s1_active && g_active && rd(ptg_addr)[2];
       if (s1_active) begin
         out.leaf.s1_perm   = perm_of(s1_leaf);
         out.leaf.s1_perm.g = s1_leaf[5] | global_bit;
