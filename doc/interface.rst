@@ -535,6 +535,21 @@ update, which with A clear is every request and with only D clear every
 store. The remaining requests (loads and fetches on a leaf with only D clear)
 get the result of the final translation.
 
+The walk result gives the L1 what it needs to apply this order to every
+waiter. A nested walk that ends in the guest-page fault of the VS-stage A/D
+write, or of the final translation, returns the permissions, global bit and
+size of the VS-stage leaf with the fault. The result also carries
+``ad_write_checked``, set when the G stage was checked for the A/D write of
+the VS-stage leaf PTE. With an implicit guest-page fault it means that the
+write was denied, and with any other result of a nested walk it means that
+the write would be permitted. An L2 hit leaves it clear. A waiter whose
+answer the walk did not decide is sent again with its own access type, as a
+waiter that still needs A or D is. These are a load or fetch merged into a
+walk whose A/D write was denied, because the final translation was not made,
+and a waiter that needs the VS-stage update and that the G stage denies when
+``ad_write_checked`` is clear. The slice passes the result unchanged to the
+L1 of every waiter, and each L1 checks its own requests.
+
 The implicit reads of a nested walk are loads for the G stage. When hardware
 update is enabled, the G-stage leaf of every VS-stage page-table page that a
 walk reads gets its A bit set in the same way, even when the walk then ends

@@ -275,8 +275,8 @@ OpenSTA timing models of the unit (`write_timing_model`, slow and fast), and
 | ring | 18018 | 2602.7 | 0 | 938.9 | 997.4 | 455.8 | - | 35.2 fast | `synth-ring` |
 | axi | 9504 | 1501.4 | 0 | 931.1 | 1894.0 | 531.5 | - | -2.8 fast | `synth-axi` |
 | xbar | 144976 | 17359.0 | 0 | 938.3 | 1659.9 | 1071.6 | 342.4 | 36.4 fast | `synth-xbar` |
-| l1 | 70820 | 9695.6 | 0 | 274.9 | 731.2 | 304.3 | - | 36.7 fast | `synth-l1` |
-| pool | 187945 | 28048.7 | 0 | 609.4 | 676.6 | 591.6 | - | 24.4 slow | `synth-pool` |
+| l1 | 71107 | 9728.3 | 0 | 262.1 | 707.3 | 285.6 | - | 36.5 fast | `synth-l1` |
+| pool | 187791 | 28023.6 | 0 | 653.8 | 686.1 | 580.7 | - | 26.2 slow | `synth-pool` |
 | slice | 285207 | 49425.1 | 112 | 446.8 | 389.4 | 602.9 | - | 19.8 fast | `synth-slice` |
 
 The whole block, all units together, is not synthesized in one run (too
@@ -359,7 +359,7 @@ Requirement conflicts and misses:
   models of the units. Those models carry only the late delay of each arc,
   so hold between units rests on the minimum port delays of the unit runs.
   The whole block is not synthesized in one run. The thinnest setup path
-  before placement is in the L1 (274.9 ps, `synth-l1`).
+  before placement is in the L1 (262.1 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: the one `.ci/run` on the merged RTL took 2,330 s of wall time
@@ -386,41 +386,26 @@ Failing tests, each listed in `dv/tests/known_failures.txt`:
   test's own race, since fixed (the first round checked the drained read
   before its release). It passes on the small build when run directly and
   stays listed until it has run again on the default build.
-- `top-default-merged_ad_write_denied`, `top-small-merged_ad_write_denied`:
-  the first weakness below. Seed 499 builds 128 cases of six requests
-  (load, store and fetch, each at the leaf's privilege and at the other)
-  from several L1s to one page, whose VS-stage leaf needs an A/D write that
-  the G stage denies. Both builds give wrong answers in 94 cases. 192 of
-  the 448 requests that the first stage denies, and 24 of the 96 loads and
-  fetches on a leaf with only D clear, get the walk's implicit guest-page
-  fault. 46 of the 224 requests that need the update get the guest-page
-  fault of their own access, with the final GPA. In case 0, for example, a
-  load at privilege S to a leaf with R, W and X set and A and U clear walks
-  first, and a fetch, a load and a store at privilege U (page faults in the
-  architecture) complete with the implicit guest-page fault at the GPA of the
-  VS-stage PTE. Every wrong answer is a fault.
+- `top-default-merged_ad_write_denied`: waiters merged into a walk whose
+  VS-stage A/D write the G stage denies are now answered in the
+  architecture's order, and the test passes on the small build with no
+  wrong answer in its 128 cases. It stays listed until it has run on the
+  default build.
 
 Weaknesses found while testing:
 
-- Merged requests of another access type do not always follow the
-  architecture's order for a VS-stage A/D write that the G stage denies
-  (interface specification, A and D updates). `merged_ad_write_denied`
-  shows it (failing tests above). The L1 gives the walk's implicit guest-page fault to
-  every waiter, so a waiter that the first stage denies, or a load merged into
-  a store's walk on a leaf with only D clear, receives it too. A waiter that
-  needs the update but was merged into a walk that returned the leaf gets the
-  guest-page fault of its access when the G stage denies that access, even
-  where its own walk would report the implicit fault. The L1 cannot apply
-  the order alone, because the walk result carries no first-stage leaf with
-  an implicit fault and does not say whether the walk checked the implicit
-  write. The fix needs both in the walk result of the walker pool and a
-  check of each waiter in the L1 drain. Every answer is a fault of the right
-  request, never a translation, so no access is let through.
+- A merged request whose answer the walk did not decide is sent to the
+  slice again with its own access type, which costs it one more L2 round
+  trip and usually a walk. These are a load or fetch merged into a walk
+  whose VS-stage A/D write the G stage denied, and a request that needs the
+  VS-stage update and that the G stage denies, when the answer came from an
+  L2 hit or from a walk that did not check the write (interface
+  specification, A and D updates).
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
   such PTEs with A and D as built (`doc/spike.rst`).
-- L1 size: one L1 synthesizes to 70,820 cells (`synth-l1`).
+- L1 size: one L1 synthesizes to 71,107 cells (`synth-l1`).
   The 48 entries with their compares make up most of it. Each L1 also holds
   its own copy of the 16 fence descriptors of its ring node (1,748 flops),
   which the two L1s of a core could share.
