@@ -60,6 +60,9 @@ SYN_REPORT_MODULES_l1 := yes
 # ABC delay target in ps, the period unless a unit sets its own
 SYN_ABC_DELAY_DEFAULT := 2500
 
+# no model of the crossbar, whose port-to-port logic takes hours to extract
+SYN_NETLIST_UNITS := xbar
+
 SYN_CHECKS := $(addprefix synth-,$(SYN_UNITS))
 
 .PHONY: synth synth-table synth-top timing-l1 sim-ram-macros $(SYN_CHECKS)
@@ -131,6 +134,7 @@ $(SYN_CHECKS): synth-%:
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_UNIT=$* SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
 	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
+	  SYN_WRITE_MODEL=$(if $(filter $*,$(SYN_NETLIST_UNITS)),no,yes) \
 	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
 	$(if $(SYN_KEEP_$*),@cat $(SYN_OUT)/module_cells.txt)
@@ -140,19 +144,25 @@ $(SYN_CHECKS): synth-%:
 # -----------------------------------------------------------------------------
 # Top with black-boxed units
 # -----------------------------------------------------------------------------
-# Only the top's own logic is synthesized. Every unit is a black box timed by
-# the timing models that OpenSTA extracted in the unit's own run, one per
-# corner, so every path between units and ports is timed here with the
-# units' own delays. The unit runs must come first.
-SYN_PARAMS_top := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
-SYN_BOX_UNITS  := regs ring axi xbar l1 pool slice
+# Only the top's own logic is synthesized and every unit is a black box. In
+# timing, a unit is the model that OpenSTA extracted in its own run, one per
+# corner, or its own mapped netlist for the units of SYN_NETLIST_UNITS, so
+# every path between units and ports is timed with the units' own delays.
+# The unit runs must come first.
+SYN_PARAMS_top  := -G N_CORES=16 -G N_SLICES=4 -G N_WALKERS=8
+SYN_BOX_UNITS   := regs ring axi xbar l1 pool slice
+SYN_MODEL_UNITS := $(filter-out $(SYN_NETLIST_UNITS),$(SYN_BOX_UNITS))
 
-synth-top: SYN_MODEL_SLOW = $(foreach unit,$(SYN_BOX_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_slow.lib)
-synth-top: SYN_MODEL_FAST = $(if $(BC_LIB_NAMES),$(foreach unit,$(SYN_BOX_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_fast.lib))
+synth-top: SYN_MODEL_SLOW = $(foreach unit,$(SYN_MODEL_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_slow.lib)
+synth-top: SYN_MODEL_FAST = $(if $(BC_LIB_NAMES),$(foreach unit,$(SYN_MODEL_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit))_fast.lib))
+synth-top: SYN_UNIT_NETLISTS = $(foreach unit,$(SYN_NETLIST_UNITS),$(abspath $(BUILD))/synth-$(unit)/$(SYN_TOP_$(unit)).v)
 synth-top:
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found, set FLOW_HOME"; exit 1; }
 	@for model in $(SYN_MODEL_SLOW) $(SYN_MODEL_FAST); do \
 	  test -f $$model || { echo "unit model $$model missing, run its synth-<unit> first"; exit 1; }; \
+	done
+	@for netlist in $(SYN_UNIT_NETLISTS); do \
+	  test -f $$netlist || { echo "unit netlist $$netlist missing, run its synth-<unit> first"; exit 1; }; \
 	done
 	$(syn_unpack_libs)
 	ulimit -v $(SYN_MEMORY_KB); \
@@ -168,6 +178,7 @@ synth-top:
 	SYN_UNIT=top SYN_TOP=sst_top SYN_OUT=$(SYN_OUT) SYN_SDC=syn/sst.sdc SYN_MARGIN=$(SYN_MARGIN) \
 	  SYN_LIBS="$(SYN_LIB_FILES) $(SYN_MACRO_FILES)" SYN_FAST_LIBS="$(SYN_FAST_FILES)" \
 	  SYN_MODEL_SLOW_LIBS="$(SYN_MODEL_SLOW)" SYN_MODEL_FAST_LIBS="$(SYN_MODEL_FAST)" \
+	  SYN_UNIT_NETLISTS="$(SYN_UNIT_NETLISTS)" \
 	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYN_OUT)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
 	@tail -1 $(SYN_OUT)/sta.log

@@ -18,15 +18,17 @@ set slow_libs   [env_list SYN_LIBS]
 set fast_libs   [env_list SYN_FAST_LIBS]
 set slow_models [env_list SYN_MODEL_SLOW_LIBS]
 set fast_models [env_list SYN_MODEL_FAST_LIBS]
+set netlists    [env_list SYN_UNIT_NETLISTS]
+set write_model [expr {[env_list SYN_WRITE_MODEL] ne "no"}]
 
 # -----------------------------------------------------------------------------
 # Libraries, netlist and scenes
 # -----------------------------------------------------------------------------
 # Setup is checked at the slow corner, hold at the slow and the fast corner.
-# In the top run every unit is a timing model extracted from its own run, one
-# per corner. The netlist links to the first library that holds a cell, so the
-# slow corner is read first, and the arcs that only the fast libraries carry
-# are left unused.
+# In the top run a unit is a timing model extracted from its own run, one per
+# corner, or the unit's own mapped netlist. The netlist links to the first
+# library that holds a cell, so the slow corner is read first, and the arcs
+# that only the fast libraries carry are left unused.
 set read_libs {}
 foreach lib [concat $slow_libs $fast_libs $slow_models $fast_models] {
   if {[lsearch -exact $read_libs $lib] < 0} {
@@ -36,6 +38,9 @@ foreach lib [concat $slow_libs $fast_libs $slow_models $fast_models] {
 }
 # A unit instance without a model must stop the run, not become an empty box.
 read_verilog $out/$top.v
+foreach netlist $netlists {
+  read_verilog $netlist
+}
 link_design -no_black_boxes $top
 
 set scenes slow
@@ -99,6 +104,26 @@ if {[llength $box_refs] > 0} {
   }
   if {[llength $unused] > 0} {
     error "unit models without an instance in $top: $unused"
+  }
+}
+
+# a unit read as a netlist is counted with the boxes but timed as logic
+set netlist_refs {}
+foreach netlist $netlists {
+  lappend netlist_refs [file rootname [file tail $netlist]]
+}
+set netlist_count 0
+foreach ref $netlist_refs {
+  set instances [get_cells -quiet -hierarchical -filter "ref_name == $ref"]
+  if {[llength $instances] == 0} {
+    error "unit netlist $ref has no instance in $top"
+  }
+  incr netlist_count [llength $instances]
+
+  # Reset release into the unit is left untimed, as in the unit's own run,
+  # because the reset net is not yet buffered.
+  foreach instance $instances {
+    set_false_path -through [get_pins [get_full_name $instance]/rst_n]
   }
 }
 
@@ -168,8 +193,9 @@ foreach scene $scenes {
     -digits 1 >> $out/hold.rpt
 }
 
-# A unit run leaves a timing model of the unit per corner for the top run.
-if {$box_count == 0} {
+# A unit run leaves a timing model per corner for the top run, unless the top
+# reads its netlist.
+if {$box_count == 0 && $netlist_count == 0 && $write_model} {
   foreach scene $scenes {
     write_timing_model -scene $scene -library_name ${top}_$scene -cell_name $top \
       $out/${top}_$scene.lib
@@ -279,7 +305,59 @@ if {$worst_hold eq ""} {
 if {[regexp -all {slack \((MET|VIOLATED)\)} [read_report $out/paths.rpt]] < 1} {
   lappend failures "no timed path in paths.rpt"
 }
-if {[string trim [read_report $out/check_setup.rpt]] ne ""} {
+# A unit model has no arc to an output that the unit ties to a constant, so
+# the ports and unit pins that such an output drives are unconstrained in the
+# top. They are listed in tied_ends.rpt and accepted. Every other line of the
+# constraint check fails it.
+proc tied_to_unit {name box_refs} {
+  set pins [get_pins -quiet $name]
+  if {[llength $pins] == 1} {
+    set net [get_nets -quiet -of_objects $pins]
+  } elseif {[llength [get_ports -quiet $name]] == 1} {
+    set net [get_nets -quiet $name]
+  } else {
+    return 0
+  }
+  if {[llength $net] != 1} {
+    return 0
+  }
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+  if {[llength $drivers] != 1} {
+    return 0
+  }
+  set driver [lindex $drivers 0]
+  set ref [get_property [get_cells -of_objects $driver] ref_name]
+  return [expr {[lsearch -exact $box_refs $ref] >= 0
+                && [llength [get_timing_edges -to $driver]] == 0}]
+}
+
+set tied_ends {}
+set setup_lines {}
+set section {}
+foreach line [split [read_report $out/check_setup.rpt] "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {[regexp {^Warning: There (is|are) [0-9]+ unconstrained endpoints?\.$} $line]} {
+    set section unconstrained
+    continue
+  }
+  if {![string match " *" $line]} {
+    set section {}
+  }
+  if {$section eq "unconstrained" && [regexp {^\s+(\S+)$} $line -> name]
+      && [tied_to_unit $name $box_refs]} {
+    lappend tied_ends $name
+    continue
+  }
+  lappend setup_lines $line
+}
+set tied_file [open $out/tied_ends.rpt w]
+foreach name $tied_ends {
+  puts $tied_file $name
+}
+close $tied_file
+if {[llength $setup_lines] > 0} {
   lappend failures "constraint check not clean, see check_setup.rpt"
 }
 if {$outside} {
@@ -291,8 +369,8 @@ if {![regexp -line {^\s*([0-9]+)\s+\S+\s+cells$} $statistics -> cell_count]
     || ![regexp "Chip area for module '\\\\?$top': (\[0-9.\]+)" $statistics -> cell_area]} {
   lappend failures "cell count or area missing from synth_stat.txt"
 } else {
-  # the unit models are counted apart
-  set cell_count [expr {$cell_count - $box_count}]
+  # the unit instances are counted apart
+  set cell_count [expr {$cell_count - $box_count - $netlist_count}]
 }
 
 # rst_n is the one input without an input delay
@@ -319,6 +397,14 @@ puts $summary_file [format "%-6s %-20s cells %-8s area %-10s macros %d" $unit $t
   $cells $area $macro_count]
 if {$box_count > 0} {
   puts $summary_file [format "  units %d, timed by the models of their own runs" $box_count]
+}
+if {$netlist_count > 0} {
+  puts $summary_file [format "  units %d, timed by their own netlists: %s" $netlist_count \
+    [join $netlist_refs " "]]
+}
+if {[llength $tied_ends] > 0} {
+  puts $summary_file [format "  %d endpoints driven by constant unit outputs, see tied_ends.rpt" \
+    [llength $tied_ends]]
 }
 if {[llength $fast_libs] == 0} {
   puts $summary_file "  fast corner not run: its libraries were not found"
