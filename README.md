@@ -304,26 +304,29 @@ and timed by OpenSTA before placement with an ideal clock. Setup is timed at
 the slow corner (WC) and fails under a 250 ps margin. Hold is timed at the
 slow and fast (BC) corners and fails below zero. Unit ports carry the unit
 port budgets of the specification. `make synth-l1` and `make synth-slice`
-also print cells and flops per module. Each unit run ends by writing OpenSTA
-timing models of the unit (`write_timing_model`, one per corner).
-`make synth-top` synthesizes only the top's own logic and times it with
-every unit instance replaced by the models of its own run, so the paths
-between units are timed with the units' own delays. It stops when a model
+also print cells and flops per module. Each unit run except the crossbar's
+ends by writing OpenSTA timing models of the unit (`write_timing_model`, one
+per corner). `make synth-top` synthesizes only the top's own logic. It times
+every unit instance with the models of the unit's own run, and the crossbar
+with its mapped netlist from `make synth-xbar`, so the paths between units
+are timed with the units' own delays. It stops when a model or the netlist
 is missing or has no instance, when a report cannot be parsed, or when a
 path is under the margin.
 
-The table below gives the last run of each unit on the RTL of this
-repository. Slack is in ps and area in um2.
+The table below gives the last run of each unit and of the top on the RTL
+of this repository. Slack is in ps and area in um2. The unit paths column is
+the worst setup path of the top that starts or ends at a unit model.
 
-| Unit  | Cells  | Area    | Macros | in2reg | reg2reg | reg2out | in2out | Hold WC | Hold BC | Target        |
-|-------|-------:|--------:|-------:|-------:|--------:|--------:|-------:|--------:|--------:|---------------|
-| regs  |   7058 |  1098.5 |      0 |  887.3 |  1774.7 |   602.7 |      - |    51.3 |    -1.3 | `synth-regs`  |
-| ring  |  18018 |  2602.7 |      0 |  938.9 |   997.4 |   455.8 |      - |    52.0 |    35.2 | `synth-ring`  |
-| axi   |   9367 |  1475.8 |      0 |  553.0 |  1879.8 |   535.8 |      - |    46.1 |    -2.8 | `synth-axi`   |
-| xbar  | 144976 | 17359.0 |      0 |  938.3 |  1659.9 |  1071.6 |  342.4 |    77.8 |    36.4 | `synth-xbar`  |
-| l1    |  70820 |  9695.6 |      0 |  274.9 |   731.2 |   304.3 |      - |    45.2 |    36.7 | `synth-l1`    |
-| pool  | 190437 | 28226.1 |      0 |  621.9 |   663.3 |   588.7 |  352.2 |    30.6 |    32.7 | `synth-pool`  |
-| slice | 285207 | 49425.1 |    112 |  446.8 |   389.4 |   602.9 |      - |    29.4 |    19.8 | `synth-slice` |
+| Unit  | Cells  | Area    | Macros | in2reg | reg2reg | reg2out | in2out | Unit paths | Hold WC | Hold BC | Target        |
+|-------|-------:|--------:|-------:|-------:|--------:|--------:|-------:|-----------:|--------:|--------:|---------------|
+| regs  |   7058 |  1098.5 |      0 |  887.3 |  1774.7 |   602.7 |      - |          - |    51.3 |    -1.3 | `synth-regs`  |
+| ring  |  18018 |  2602.7 |      0 |  938.9 |   997.4 |   455.8 |      - |          - |    52.0 |    35.2 | `synth-ring`  |
+| axi   |   9367 |  1475.8 |      0 |  553.0 |  1879.8 |   535.8 |      - |          - |    46.1 |    -2.8 | `synth-axi`   |
+| xbar  | 144976 | 17359.0 |      0 |  938.3 |  1659.9 |  1071.6 |  342.4 |          - |    77.8 |    36.4 | `synth-xbar`  |
+| l1    |  70820 |  9695.6 |      0 |  274.9 |   731.2 |   304.3 |      - |          - |    45.2 |    36.7 | `synth-l1`    |
+| pool  | 190437 | 28226.1 |      0 |  621.9 |   663.3 |   588.7 |  352.2 |          - |    30.6 |    32.7 | `synth-pool`  |
+| slice | 285207 | 49425.1 |    112 |  446.8 |   389.4 |   602.9 |      - |          - |    29.4 |    19.8 | `synth-slice` |
+| top   |      5 |     0.9 |      0 |      - |  1667.5 |       - |      - |      760.0 |    46.3 |    30.8 | `synth-top`   |
 
 Setup meets the margin on every unit. Hold fails before placement on
 `s_apb_pslverr` of the register block and on the AW and W outputs of the
@@ -338,8 +341,21 @@ before it was stopped in `write_timing_model`, after about an hour without
 a model. The crossbar is a combinational network between 24,294 input bits
 and 22,460 output bits with 128 flops. Its first timing update alone took
 27 minutes, and the model repeats a timing search from every input bit and
-edge. Without the crossbar's models `make synth-top` stops at its model
-check, so the top has not been timed and no top row is given.
+edge. `make synth-xbar` therefore writes no model, and the top reads the
+crossbar's netlist instead. The crossbar has not been synthesized again
+since that change.
+
+`make synth-top` meets the margin and took about 5 minutes. The top's own
+logic is the reset synchronizer and a tie cell (5 cells). Its reg2reg path
+lies inside the crossbar, between two request-lane mask flops. The worst
+path between two units runs from an L1 request through the crossbar into a
+slice, with 1,151.2 ps of slack, and the worst unit path overall runs from
+an L1 to a response port (760.0 ps). Reset release into the crossbar is not
+timed, as in its own run. The 114 ports and unit pins driven by unit
+outputs that the unit ties to a constant (bit 0 of every L1 response and
+fixed AXI fields such as `m_axi_arburst`, for example) have no arc in the
+models. They are accepted unconstrained and listed in `tied_ends.rpt` of
+the run.
 
 The slice's budget is under 300,000 standard cells. Of its 21,936 flops,
 8,192 stay in flops by design: the valid bits (1,280), the 5-bit context
@@ -368,7 +384,7 @@ maximum delay.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
-| regs | 8970 | 1276.1 | 405.0 | 31.5 | 582.5 | 20.5 | 0 | passed | `pnr-regs` |
+| regs | 8970 | 1276.1 | 405.0 | 31.5 | 582.5 | 20.5 | 0 |     passed | `pnr-regs` |
 | ring | - | - | - | - | - | - | - | stopped in clock tree synthesis on input hold | `pnr-ring` |
 
 ## Known issues
@@ -413,15 +429,14 @@ Requirement conflicts and misses:
   replaces every cell by its Liberty function for Verilator, was stopped by
   the kernel at 7.0 GB when the shared machine ran out of memory, so the
   top-level test has not been run on the netlist.
-- `make synth-top` has not completed since it moved to the OpenSTA timing
-  models of the units. `make synth-xbar` does not finish writing the
-  crossbar's models (see Synthesis and timing), so the top stops at its
-  model check, and paths between units are timed only against the unit
-  port budgets of each unit run. When the top does run, the models carry
-  only the late delay of each arc, so hold between units rests on the
-  minimum port delays of the unit runs. The whole block is not synthesized
-  in one run. The thinnest setup path before placement is in the L1
-  (274.9 ps, `synth-l1`).
+- `make synth-top` times six units by their OpenSTA models and the crossbar
+  by its netlist, because the crossbar's model takes hours to write (see
+  Synthesis and timing). The models carry only the late delay of each arc,
+  so hold between units rests on the minimum port delays of the unit runs.
+  `make synth-xbar` has not been run since it stopped writing the model,
+  and its row comes from the earlier run. The whole block is not
+  synthesized in one run. The thinnest setup path before placement is in
+  the L1 (274.9 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: the estimate for `make ci` from its parts measured on the loaded
