@@ -63,12 +63,67 @@ Constraints
 ``syn/pnr/unit.sdc`` reads the same ``syn/sst.sdc`` as unit synthesis, so every
 unit port carries the unit port budget of the interface specification, with a
 separate minimum and maximum delay, and a port that is also a block port
-carries the block port budget. The one difference is the reset. Inside the
-block, a unit's ``rst_n`` is driven by the reset synchronizer flop, so it is
-given the budget of a flop-driven unit input (30 % maximum, 1.5 % minimum)
-and its release is timed for recovery and removal once the reset net has
-been buffered. The block port ``rst_n`` stays asynchronous and untimed, as in
-synthesis. There are no other timing exceptions.
+carries the block port budget. Two things differ from synthesis: the reset
+and the clock that the port delays are measured from.
+
+Inside the block, a unit's ``rst_n`` is driven by the reset synchronizer
+flop, so it is given the budget of a flop-driven unit input (30 % maximum,
+1.5 % minimum) and its release is timed for recovery and removal once the
+reset net has been buffered. The block port ``rst_n`` stays asynchronous and
+untimed, as in synthesis.
+
+The flop that drives or receives a unit port inside the block sits on the
+same clock tree as the unit's own flops. A unit laid out alone therefore
+measures its port delays from the clock arrival at one of its own flops
+(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``, on the
+register clock pin whose name sorts first) and not from the ideal clock at
+the ``clk`` port. The effect in each stage is given below.
+
+==================================  =================================================================
+Stage                               Reference arrival
+==================================  =================================================================
+floorplan and placement             ideal clock, 0 ps, so the budgets apply as in synthesis
+CTS repair, routing and sign-off    propagated insertion delay of the reference flop at WC and at BC
+==================================  =================================================================
+
+Because the arrival is propagated at each corner, the slow and fast corners
+each get their own insertion delay. A clock latency on a virtual clock would
+carry one value for both, and the fast-corner tree of the ring is about
+100 ps shorter than the slow-corner one.
+
+Any other flop of the tree may be clocked earlier or later than the
+reference, by up to the tree's skew. Every port delay is widened by a skew
+allowance of 75 ps towards the failing side of its check, as listed below.
+
+=====================  ==========  ===========================================
+Delay                  Allowance   Check made harder
+=====================  ==========  ===========================================
+input maximum          +75 ps      setup, the driver is clocked late
+input minimum          -75 ps      hold, the driver is clocked early
+output maximum         +75 ps      setup, the receiver is clocked early
+output minimum         -75 ps      hold, the receiver is clocked late
+=====================  ==========  ===========================================
+
+The allowance was chosen from the clock trees measured below with
+``report_clock_latency`` (rising edge, all register clock pins). The
+register block was measured on its routed ``pnr-regs`` result, and the ring
+by running the flow's ``clock_tree_synthesis`` command by hand on the
+placement of the stopped ``pnr-ring`` run, both with the earlier constraints.
+
+====  ======  ===================  ===================  ========
+Unit  Corner  Insertion min (ps)   Insertion max (ps)   Skew (ps)
+====  ======  ===================  ===================  ========
+regs  WC      125.2                150.8                25.6
+regs  BC      69.2                 88.3                 19.1
+ring  WC      285.5                344.4                58.9
+ring  BC      190.0                240.7                50.6
+====  ======  ===================  ===================  ========
+
+75 ps covers the largest skew, 58.9 ps, with 16 ps left for the differences
+between runs. On the same ring placement and tree, the new constraints left
+476 endpoints with negative hold slack before repair, the worst at -59 ps at
+BC, where the ideal reference had left 4,148 endpoints and -267 ps. There are
+no other timing exceptions.
 
 Layout units
 ============

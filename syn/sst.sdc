@@ -22,18 +22,29 @@ if {![info exists ::reset_release_timed]} {
 # min_share the earliest change after the edge (inputs) or the hold need of
 # the receiver (outputs), both from the port budget of the interface
 # specification.
+#
+# A unit laid out alone sets port_reference_pin and port_skew_allowance before
+# reading this file. Port delays then start from the clock arrival at that
+# flop pin, widened by the allowance towards the failing side of every check.
 proc port_delays {direction pattern max_share min_share} {
   set ports [get_ports -quiet -filter "direction == ${direction}put" $pattern]
   if {[llength $ports] == 0} {
     return
   }
+  set reference {}
+  set allowance 0.0
+  if {[info exists ::port_reference_pin]} {
+    set reference [list -reference_pin $::port_reference_pin]
+    set allowance $::port_skew_allowance
+  }
+  set max_delay [expr {$max_share * $::period + $allowance}]
   if {$direction eq "in"} {
-    set_input_delay -clock clk -max [expr {$max_share * $::period}] $ports
-    set_input_delay -clock clk -min [expr {$min_share * $::period}] $ports
+    set_input_delay -clock clk {*}$reference -max $max_delay $ports
+    set_input_delay -clock clk {*}$reference -min [expr {$min_share * $::period - $allowance}] $ports
   } else {
-    set_output_delay -clock clk -max [expr {$max_share * $::period}] $ports
+    set_output_delay -clock clk {*}$reference -max $max_delay $ports
     # a receiver's hold need is a negative minimum output delay
-    set_output_delay -clock clk -min [expr {-$min_share * $::period}] $ports
+    set_output_delay -clock clk {*}$reference -min [expr {-$min_share * $::period - $allowance}] $ports
   }
 }
 
