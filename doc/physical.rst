@@ -104,26 +104,36 @@ output maximum         +75 ps      setup, the receiver is clocked early
 output minimum         -75 ps      hold, the receiver is clocked late
 =====================  ==========  ===========================================
 
-The allowance was chosen from the clock trees measured below with
-``report_clock_latency`` (rising edge, all register clock pins). The
-register block was measured on its routed ``pnr-regs`` result, and the ring
-by running the flow's ``clock_tree_synthesis`` command by hand on the
-placement of the stopped ``pnr-ring`` run, both with the earlier constraints.
+The allowance was chosen from the ring's tree before these constraints were
+used. The flow's ``clock_tree_synthesis`` command, run by hand on the
+placement of the earlier ``pnr-ring`` run, built a tree with 58.9 ps of skew
+at WC and 50.6 ps at BC. 75 ps covers it with 16 ps left for the differences
+between runs. On that placement and tree, the new constraints left 476
+endpoints with negative hold slack before repair, the worst at -59 ps, where
+the ideal reference had left 4,148 endpoints and -267 ps.
 
-====  ======  ===================  ===================  ========
-Unit  Corner  Insertion min (ps)   Insertion max (ps)   Skew (ps)
-====  ======  ===================  ===================  ========
-regs  WC      125.2                150.8                25.6
-regs  BC      69.2                 88.3                 19.1
-ring  WC      285.5                344.4                58.9
-ring  BC      190.0                240.7                50.6
-====  ======  ===================  ===================  ========
+The trees of the runs in section 4 are given below, measured with
+``report_clock_latency`` over every register clock pin (rising edge). The
+register block was read from the routed result of its first run with the
+extracted parasitics, and the ring from its global-route result with the
+placement estimate, because its run did not finish routing. The reference
+columns give the early arrival at the reference flop, which every hold check
+uses, and the late arrival, which every setup check uses.
 
-75 ps covers the largest skew, 58.9 ps, with 16 ps left for the differences
-between runs. On the same ring placement and tree, the new constraints left
-476 endpoints with negative hold slack before repair, the worst at -59 ps at
-BC, where the ideal reference had left 4,148 endpoints and -267 ps. There are
-no other timing exceptions.
+====  ======  ========  ========  ====  ===============  ==============  ==============
+Unit  Corner  Min (ps)  Max (ps)  Skew  Reference early  Reference late  Target
+====  ======  ========  ========  ====  ===============  ==============  ==============
+regs  WC      125.8     148.0     22.3  129.3            141.7           ``pnr-regs``
+regs  BC      69.4      85.9      16.4  73.6             80.0            ``pnr-regs``
+ring  WC      284.4     351.7     67.3  297.6            318.1           ``pnr-ring``
+ring  BC      189.8     250.4     60.7  202.2            216.7           ``pnr-ring``
+====  ======  ========  ========  ====  ===============  ==============  ==============
+
+In both units every flop lies within the allowance of the reference flop
+(``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring). The
+widest gap is 54.1 ps, between the early reference arrival and the latest
+flop of the ring at WC, which an output hold check must cover. There are no
+other timing exceptions.
 
 Layout units
 ============
@@ -191,53 +201,61 @@ Results
 =======
 
 Every figure below was printed by the named make target on the RTL of this
-repository. Cells exclude fillers, tap cells and decaps, and the area and
-utilization include every placed cell. The flow ran with two threads on a
-shared machine, and its time is the sum of the flow's own step times. The
-layout results are given below.
+repository, with the constraints of section 1.1. Cells exclude fillers, tap
+cells and decaps, and the area and utilization include every placed cell.
+The flow ran with three threads on a shared machine, and its time is the sum
+of the flow's own step times. The layout results are given below.
 
-====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
-Unit  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
-====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
-regs  8,970  1,276.1     44.1 %      58.0 x 58.0  0              0               5,966 s    3.3 GB       ``pnr-regs``
-====  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+Unit  Run  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
+====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+regs  1    9,049  1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
+====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
-The worst slack of each check, in ps, is given below. Setup and hold TNS are
-0 at both corners.
+The worst slack of each check and the setup and hold TNS, in ps, are given
+below.
 
-====  ======  =====  ====  ========  =======  ============
-Unit  Corner  Setup  Hold  Recovery  Removal  Target
-====  ======  =====  ====  ========  =======  ============
-regs  WC      405.0  31.5  1,124.4   54.3     ``pnr-regs``
-regs  BC      582.5  20.5  1,495.8   32.7     ``pnr-regs``
-====  ======  =====  ====  ========  =======  ============
+====  ===  ======  =====  =========  =====  ========  ========  =======  ============
+Unit  Run  Corner  Setup  Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
+====  ===  ======  =====  =========  =====  ========  ========  =======  ============
+regs  1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
+regs  1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
+====  ===  ======  =====  =========  =====  ========  ========  =======  ============
 
-The register block passes every criterion. The flow repaired hold after
-clock tree synthesis with 520 hold buffers (its CTS log). ``s_apb_pslverr``
-missed the 2 % hold margin of the APB receiver by 1.3 ps at the fast corner
-before placement (``synth-regs``). A ``report_checks`` of the routed
-``pnr-regs`` result, run by hand, shows it met by 86.2 ps at BC and 217.4 ps
-at WC. Of the BC margin, 72 ps is the clock insertion delay to its flop, and
-the flow's output buffer adds 19 ps, so the path would meet the margin with
-an ideal clock as well.
+The first register block run failed on hold at BC. After CTS, 459 endpoints
+missed hold by up to 61.6 ps, and the flow's repair met them with 593 hold
+buffers against its placement estimate. The routed extraction left 88
+endpoints short by up to 3.6 ps. The worst is ``log_in_q[45]``, loaded from
+``pool_regs_log[45]``, and most of the others are ``regs_ring_dest`` and
+``regs_cfg`` outputs, short by 0.9 ps to 2.5 ps. Neither the constraints nor
+the RTL were at fault, so the second run sets a hold repair margin of 10 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/common.mk``) for the CTS and
+global-route repairs. It resumed from the placement of the first run,
+because the steps before CTS do not read the margin.
 
-The shootdown ring stopped in clock tree synthesis (``pnr-ring``). After the
-clock tree was built, 4,148 endpoints missed hold, and the flow's hold repair
-stopped at its buffer limit after 5,423 buffers with a worst hold slack of
--190 ps (``fence_msg_q[1774]/D``, a flop loaded straight from
-``core_fence_req``). The other units have not been laid out.
+``s_apb_pslverr`` missed the 2 % hold margin of the APB receiver by 1.3 ps at
+the fast corner before placement (``synth-regs``). In the first run's routed
+result it meets the margin, with the 75 ps allowance on top, by 7.0 ps at BC
+and 155.7 ps at WC (``report_checks`` run by hand).
 
-The ring's failure comes from the constraints rather than the RTL. Port
-delays are measured from the ideal clock at the ``clk`` port, while the flops
-see the propagated clock tree, whose insertion delay is large on the ring's
-126 um die. An input held for its 125 ps minimum delay therefore reaches a
-flop before that flop's own clock edge. Inside the block the driving flop
-sits on the same clock tree, so the real path gains the same delay on both
-sides. Output hold is optimistic for the same reason, by the insertion delay
-of the driving flop. The constraints must give the port delays the clock
-latency of the unit's own tree (a virtual clock with that latency at each
-corner) before the ring is run again, and the register block result must
-then be repeated.
+The shootdown ring did not finish (``pnr-ring``). With the new constraints it
+passed clock tree synthesis, where 421 endpoints missed hold by up to 62.1 ps
+and 1,090 hold buffers met them, and global routing. Detailed routing was
+stopped by hand after 51 minutes at about a quarter of its first pass,
+because its memory had reached 9.3 GB and grew by about 3 GB with each
+tenth of the pass, more than the shared machine could hold. The figures of
+its global-route result, timed by hand with the placement estimate, are
+given below. They are not a sign-off result, because the ring has no routed
+layout.
+
+====  ======  =============  ========  ========  =======  =======  ============
+Unit  Cells   Die (um)       Setup WC  Setup BC  Hold WC  Hold BC  Target
+====  ======  =============  ========  ========  =======  =======  ============
+ring  26,372  127.0 x 127.0  285.1     485.3     32.4     0.0      ``pnr-ring``
+====  ======  =============  ========  ========  =======  =======  ============
+
+No endpoint of the ring had negative slack at that stage. The crossbar, L1,
+walker pool and slice have not been laid out.
 
 Notes
 =====

@@ -32,6 +32,11 @@ export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired 10 ps past zero in the CTS and global-route steps, because
+# their parasitic estimate is up to a few ps optimistic against the routed
+# extraction that sign-off reads.
+export HOLD_SLACK_MARGIN  = 10
+
 # -----------------------------------------------------------------------------
 # Register-file macros
 # -----------------------------------------------------------------------------
