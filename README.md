@@ -308,17 +308,24 @@ and 400 MHz in `build/pnr/<unit>` (or `PNR_BUILD`), and `make pnr` runs
 every unit in turn. Neither is part of CI. The configs are in `syn/pnr/`
 and described in `doc/physical.rst`. Every unit reads the unit port budgets
 of `syn/sst.sdc`, and its reset release is timed for recovery and removal.
+A unit laid out alone measures its port delays from the clock arrival at
+one of its own flops, with a 75 ps skew allowance on every delay, so that
+port hold is timed against the unit's own clock tree at each corner.
 The configs take regs, ring and axi at full size, the crossbar (4 cores, 1
 slice), the L1 (one slice port) and the walker pool (1 slice, 2 walkers) at
-reduced sizes, and the slice whole. Only regs and ring have been run. A unit passes when every net is routed,
+reduced sizes, and the slice whole. A unit passes when every net is routed,
 the router reports no DRC violation, setup, hold, recovery and removal have
 no negative slack at both corners, and every port has a minimum and a
-maximum delay.
+maximum delay. Slacks are in ps.
 
-| Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
-|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
-| regs | 8970 | 1276.1 | 405.0 | 31.5 | 582.5 | 20.5 | 0 | passed | `pnr-regs` |
-| ring | - | - | - | - | - | - | - | stopped in clock tree synthesis on input hold | `pnr-ring` |
+| Unit | Run | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
+|------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
+| regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
+| ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB | `pnr-ring` |
+
+The second register block run (10 ps hold repair margin) and the memory
+port were still routing when these figures were written. The crossbar, L1,
+walker pool and slice have not been laid out.
 
 ## Known issues
 
@@ -342,19 +349,19 @@ Requirement conflicts and misses:
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
-  The register block's layout meets it after hold repair (`pnr-regs`, 86.2
-  ps at the fast corner); the memory port has not been laid out.
-- Layout: only the register block passes `make pnr-regs`. The ring stopped
-  in clock tree synthesis: its port delays are measured from the ideal clock
-  at `clk`, while its flops see the clock tree's insertion delay, so input
-  hold is over-constrained (4,148 endpoints, worst -190 ps after 5,423 hold
-  buffers) and output hold is optimistic by the same amount, which also
-  applies to the register block's result. The constraints need the unit's
-  clock-tree latency on the port delays (a virtual clock) before the ring and
-  the register block are run again. The memory port, crossbar, L1, walker
-  pool and slice have not been laid out. The netlist checks (a top-level test
-  on the synthesized small build, and an X-start reset check in Icarus) do
-  not exist yet.
+  The register block's first routed layout meets it, with the 75 ps skew
+  allowance on top, by 7.0 ps at the fast corner (`pnr-regs`). The memory
+  port's layout had not finished routing.
+- Layout: no unit passes `make pnr-<unit>` yet. The register block's first
+  run is routed with no DRC violation but misses hold at the fast corner by
+  up to 3.6 ps on 88 endpoints, because the flow repairs hold against its
+  placement estimate. A second run with a 10 ps repair margin and the
+  memory port's run had not finished. The ring passes CTS and global
+  routing with no negative slack, but its detailed routing was stopped at
+  9.3 GB, about a quarter into its first pass, as its memory outgrew the
+  machine. The crossbar, L1, walker pool and slice have not been laid out.
+  The netlist checks (a top-level test on the synthesized small build, and
+  an X-start reset check in Icarus) do not exist yet.
 - `make synth-top` has not been run since it moved to the OpenSTA timing
   models of the units. Those models carry only the late delay of each arc,
   so hold between units rests on the minimum port delays of the unit runs.
