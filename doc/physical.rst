@@ -210,6 +210,7 @@ of the flow's own step times. The layout results are given below.
 Unit  Run  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
 ====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 regs  1    9,049  1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
+regs  2    9,359  1,304.4     45.0 %      58.0 x 58.0  0              0               2,730 s    3.7 GB       ``pnr-regs``
 ====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
 The worst slack of each check and the setup and hold TNS, in ps, are given
@@ -220,6 +221,8 @@ Unit  Run  Corner  Setup  Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
 ====  ===  ======  =====  =========  =====  ========  ========  =======  ============
 regs  1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
 regs  1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
+regs  2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
+regs  2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
 ====  ===  ======  =====  =========  =====  ========  ========  =======  ============
 
 The first register block run failed on hold at BC. After CTS, 459 endpoints
@@ -231,12 +234,14 @@ endpoints short by up to 3.6 ps. The worst is ``log_in_q[45]``, loaded from
 the RTL were at fault, so the second run sets a hold repair margin of 10 ps
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/common.mk``) for the CTS and
 global-route repairs. It resumed from the placement of the first run,
-because the steps before CTS do not read the margin.
+because the steps before CTS do not read the margin, so its flow time
+counts the first run's steps up to placement. The second run passes every
+criterion. Its CTS repair met 473 endpoints with 898 hold buffers.
 
 ``s_apb_pslverr`` missed the 2 % hold margin of the APB receiver by 1.3 ps at
-the fast corner before placement (``synth-regs``). In the first run's routed
-result it meets the margin, with the 75 ps allowance on top, by 7.0 ps at BC
-and 155.7 ps at WC (``report_checks`` run by hand).
+the fast corner before placement (``synth-regs``). In the routed result of
+the second run it meets the margin, with the 75 ps allowance on top, by
+18.5 ps at BC and 181.7 ps at WC (``report_checks`` run by hand).
 
 The shootdown ring did not finish (``pnr-ring``). With the new constraints it
 passed clock tree synthesis, where 421 endpoints missed hold by up to 62.1 ps

@@ -321,10 +321,12 @@ maximum delay. Slacks are in ps.
 | Unit | Run | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
 | regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
+| regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB | `pnr-ring` |
 
-The second register block run (10 ps hold repair margin) and the memory
-port were still routing when these figures were written. The crossbar, L1,
+The second register block run repairs hold with a 10 ps margin over the
+flow's estimate. The memory port was still routing when these figures were
+written. The crossbar, L1,
 walker pool and slice have not been laid out.
 
 ## Known issues
@@ -349,14 +351,13 @@ Requirement conflicts and misses:
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
-  The register block's first routed layout meets it, with the 75 ps skew
-  allowance on top, by 7.0 ps at the fast corner (`pnr-regs`). The memory
+  The register block's layout meets it, with the 75 ps skew allowance on
+  top, by 18.5 ps at the fast corner (`pnr-regs`, second run). The memory
   port's layout had not finished routing.
-- Layout: no unit passes `make pnr-<unit>` yet. The register block's first
-  run is routed with no DRC violation but misses hold at the fast corner by
-  up to 3.6 ps on 88 endpoints, because the flow repairs hold against its
-  placement estimate. A second run with a 10 ps repair margin and the
-  memory port's run had not finished. The ring passes CTS and global
+- Layout: only the register block passes `make pnr-regs`, in its second
+  run with a 10 ps hold repair margin. Its first run missed hold at the fast
+  corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
+  run had not finished. The ring passes CTS and global
   routing with no negative slack, but its detailed routing was stopped at
   9.3 GB, about a quarter into its first pass, as its memory outgrew the
   machine. The crossbar, L1, walker pool and slice have not been laid out.
