@@ -206,12 +206,13 @@ cells and decaps, and the area and utilization include every placed cell.
 The flow ran with three threads on a shared machine, and its time is the sum
 of the flow's own step times. The layout results are given below.
 
-====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
-Unit  Run  Cells  Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
-====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
-regs  1    9,049  1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
-regs  2    9,359  1,304.4     45.0 %      58.0 x 58.0  0              0               2,730 s    3.7 GB       ``pnr-regs``
-====  ===  =====  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+Unit  Run  Cells   Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
+====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
+regs  1    9,049   1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
+regs  2    9,359   1,304.4     45.0 %      58.0 x 58.0  0              0               2,730 s    3.7 GB       ``pnr-regs``
+axi   1    12,069  1,766.2     44.1 %      67.5 x 67.5  0              0               5,179 s    4.6 GB       ``pnr-axi``
+====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
 The worst slack of each check and the setup and hold TNS, in ps, are given
 below.
@@ -223,6 +224,8 @@ regs  1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-r
 regs  1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
 regs  2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
 regs  2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
+axi   1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
+axi   1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
 ====  ===  ======  =====  =========  =====  ========  ========  =======  ============
 
 The first register block run failed on hold at BC. After CTS, 459 endpoints
@@ -243,6 +246,17 @@ the fast corner before placement (``synth-regs``). In the routed result of
 the second run it meets the margin, with the 75 ps allowance on top, by
 18.5 ps at BC and 181.7 ps at WC (``report_checks`` run by hand).
 
+The first memory port run was started before the repair margin was set,
+and it failed the same way. After CTS, 722 endpoints missed hold by up to
+61.8 ps and 982 hold buffers met them, and after routing 82 endpoints at BC
+were short by up to 8.7 ps. Nearly all are AR, AW and W outputs, the worst
+``m_axi_araddr[39]``. ``m_axi_awaddr``, which missed the receiver's 2 %
+hold margin by 2.8 ps before placement (``synth-axi``), misses the margin
+with the 75 ps allowance by 5.4 ps at BC and meets it by 134.3 ps at WC. A
+second run with the 10 ps margin, resumed from the first run's placement,
+was still in progress when these results were written, so the memory port
+has no passing layout yet.
+
 The shootdown ring did not finish (``pnr-ring``). With the new constraints it
 passed clock tree synthesis, where 421 endpoints missed hold by up to 62.1 ps
 and 1,090 hold buffers met them, and global routing. Detailed routing was
@@ -260,7 +274,8 @@ ring  26,372  127.0 x 127.0  285.1     485.3     32.4     0.0      ``pnr-ring``
 ====  ======  =============  ========  ========  =======  =======  ============
 
 No endpoint of the ring had negative slack at that stage. The crossbar, L1,
-walker pool and slice have not been laid out.
+walker pool and slice have not been laid out, because the time went to the
+runs above.
 
 Notes
 =====

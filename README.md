@@ -322,11 +322,13 @@ maximum delay. Slacks are in ps.
 |------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
 | regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
+| axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB | `pnr-ring` |
 
 The second register block run repairs hold with a 10 ps margin over the
-flow's estimate. The memory port was still routing when these figures were
-written. The crossbar, L1,
+flow's estimate. The memory port's first run was started before that
+margin was set, and its second run, with the margin, had not finished when
+these figures were written. The crossbar, L1,
 walker pool and slice have not been laid out.
 
 ## Known issues
@@ -353,11 +355,15 @@ Requirement conflicts and misses:
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
   The register block's layout meets it, with the 75 ps skew allowance on
   top, by 18.5 ps at the fast corner (`pnr-regs`, second run). The memory
-  port's layout had not finished routing.
+  port's first layout misses it on `m_axi_awaddr` by 5.4 ps at the fast
+  corner with the allowance (`pnr-axi`), and its second run had not
+  finished.
 - Layout: only the register block passes `make pnr-regs`, in its second
   run with a 10 ps hold repair margin. Its first run missed hold at the fast
   corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
-  run had not finished. The ring passes CTS and global
+  first run, without the margin, misses hold at the fast corner by up to
+  8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run had not
+  finished. The ring passes CTS and global
   routing with no negative slack, but its detailed routing was stopped at
   9.3 GB, about a quarter into its first pass, as its memory outgrew the
   machine. The crossbar, L1, walker pool and slice have not been laid out.
