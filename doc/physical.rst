@@ -233,10 +233,11 @@ missed hold by up to 61.6 ps, and the flow's repair met them with 593 hold
 buffers against its placement estimate. The routed extraction left 88
 endpoints short by up to 3.6 ps. The worst is ``log_in_q[45]``, loaded from
 ``pool_regs_log[45]``, and most of the others are ``regs_ring_dest`` and
-``regs_cfg`` outputs, short by 0.9 ps to 2.5 ps. Neither the constraints nor
-the RTL were at fault, so the second run sets a hold repair margin of 10 ps
-(``HOLD_SLACK_MARGIN`` in ``syn/pnr/common.mk``) for the CTS and
-global-route repairs. It resumed from the placement of the first run,
+``regs_cfg`` outputs, short by 0.9 ps to 2.5 ps. The misses come from the
+difference between the repair's parasitic estimate and the routed
+extraction, not from a constraint or an RTL path, so the second run sets a
+hold repair margin of 10 ps (``HOLD_SLACK_MARGIN`` in
+``syn/pnr/common.mk``) for the CTS and global-route repairs. It resumed from the placement of the first run,
 because the steps before CTS do not read the margin, so its flow time
 counts the first run's steps up to placement. The second run passes every
 criterion. Its CTS repair met 473 endpoints with 898 hold buffers.
@@ -258,8 +259,9 @@ was still in progress when these results were written, so the memory port
 has no passing layout yet.
 
 The shootdown ring did not finish (``pnr-ring``). With the new constraints it
-passed clock tree synthesis, where 421 endpoints missed hold by up to 62.1 ps
-and 1,090 hold buffers met them, and global routing. Detailed routing was
+passed clock tree synthesis and global routing. After CTS, 421 endpoints
+missed hold by up to 62.1 ps, and 1,090 hold buffers met them. Detailed
+routing was
 stopped by hand after 51 minutes at about a quarter of its first pass,
 because its memory had reached 9.3 GB and grew by about 3 GB with each
 tenth of the pass, more than the shared machine could hold. The figures of

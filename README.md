@@ -323,13 +323,13 @@ maximum delay. Slacks are in ps.
 | regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
-| ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB | `pnr-ring` |
+| ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, had not finished when
-these figures were written. The crossbar, L1,
-walker pool and slice have not been laid out.
+these figures were written. The ring's cell count is from its global-route
+result. The crossbar, L1, walker pool and slice have not been laid out.
 
 ## Known issues
 
@@ -363,10 +363,9 @@ Requirement conflicts and misses:
   corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
   first run, without the margin, misses hold at the fast corner by up to
   8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run had not
-  finished. The ring passes CTS and global
-  routing with no negative slack, but its detailed routing was stopped at
-  9.3 GB, about a quarter into its first pass, as its memory outgrew the
-  machine. The crossbar, L1, walker pool and slice have not been laid out.
+  finished. The ring passes CTS and global routing with no negative slack,
+  but its detailed routing was stopped at 9.3 GB, about a quarter into its
+  first pass, as its memory outgrew the machine. The crossbar, L1, walker pool and slice have not been laid out.
   The netlist checks (a top-level test on the synthesized small build, and
   an X-start reset check in Icarus) do not exist yet.
 - `make synth-top` has not been run since it moved to the OpenSTA timing
