@@ -383,17 +383,28 @@ and 400 MHz in `build/pnr/<unit>` (or `PNR_BUILD`), and `make pnr` runs
 every unit in turn. Neither is part of CI. The configs are in `syn/pnr/`
 and described in `doc/physical.rst`. Every unit reads the unit port budgets
 of `syn/sst.sdc`, and its reset release is timed for recovery and removal.
+A unit laid out alone measures its port delays from the clock arrival at
+one of its own flops, with a 75 ps skew allowance on every delay, so that
+port hold is timed against the unit's own clock tree at each corner.
 The configs take regs, ring and axi at full size, the crossbar (4 cores, 1
 slice), the L1 (one slice port) and the walker pool (1 slice, 2 walkers) at
-reduced sizes, and the slice whole. Only regs and ring have been run. A unit passes when every net is routed,
+reduced sizes, and the slice whole. A unit passes when every net is routed,
 the router reports no DRC violation, setup, hold, recovery and removal have
 no negative slack at both corners, and every port has a minimum and a
-maximum delay.
+maximum delay. Slacks are in ps.
 
-| Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
-|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
-| regs | 8970 | 1276.1 | 405.0 | 31.5 | 582.5 | 20.5 | 0 |     passed | `pnr-regs` |
-| ring | - | - | - | - | - | - | - | stopped in clock tree synthesis on input hold | `pnr-ring` |
+| Unit | Run | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
+|------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
+| regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
+| regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
+| axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
+| ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
+
+The second register block run repairs hold with a 10 ps margin over the
+flow's estimate. The memory port's first run was started before that
+margin was set, and its second run, with the margin, had not finished when
+these figures were written. The ring's cell count is from its global-route
+result. The crossbar, L1, walker pool and slice have not been laid out.
 
 ## Known issues
 
@@ -413,16 +424,19 @@ Requirement conflicts and misses:
 - Hold before placement: `s_apb_pslverr` misses the 2 % hold margin that the
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
-  The register block's layout meets it after hold repair (`pnr-regs`, 86.2
-  ps at the fast corner); the memory port has not been laid out.
-- Layout: only the register block passes `make pnr-regs`. The ring stopped
-  in clock tree synthesis: its port delays are measured from the ideal clock
-  at `clk`, while its flops see the clock tree's insertion delay, so input
-  hold is over-constrained (4,148 endpoints, worst -190 ps after 5,423 hold
-  buffers) and output hold is optimistic by the same amount, which also
-  applies to the register block's result. The constraints need the unit's
-  clock-tree latency on the port delays (a virtual clock) before the ring and
-  the register block are run again. The memory port, crossbar, L1, walker
+  The register block's layout meets it, with the 75 ps skew allowance on
+  top, by 18.5 ps at the fast corner (`pnr-regs`, second run). The memory
+  port's first layout misses it on `m_axi_awaddr` by 5.4 ps at the fast
+  corner with the allowance (`pnr-axi`), and its second run had not
+  finished.
+- Layout: only the register block passes `make pnr-regs`, in its second
+  run with a 10 ps hold repair margin. Its first run missed hold at the fast
+  corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
+  first run, without the margin, misses hold at the fast corner by up to
+  8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run had not
+  finished. The ring passes CTS and global routing with no negative slack,
+  but its detailed routing was stopped at 9.3 GB, about a quarter into its
+  first pass, as its memory outgrew the machine. The crossbar, L1, walker
   pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
@@ -433,10 +447,11 @@ Requirement conflicts and misses:
   of the AW valid flop or of the `s_apb_pready` flop removed fail it, but
   only through the check before the first clock edge, because reset logic
   loads both flops at the first edge in reset. The check sees only flops
-  that reach a control output while the block idles. `make netlist-test` has no result: its first step, which
-  replaces every cell by its Liberty function for Verilator, was stopped by
-  the kernel at 7.0 GB when the shared machine ran out of memory, so the
-  top-level test has not been run on the netlist.
+  that reach a control output while the block idles. `make netlist-test`
+  has no result: its first step, which replaces every cell by its Liberty
+  function for Verilator, was stopped by the kernel at 7.0 GB when the
+  shared machine ran out of memory, so the top-level test has not been run
+  on the netlist.
 - `make synth-top` times six units by their OpenSTA models and the crossbar
   by its netlist, because the crossbar's model takes hours to write (see
   Synthesis and timing). The models carry only the late delay of each arc,
@@ -444,9 +459,9 @@ Requirement conflicts and misses:
   `make synth-xbar` has not been run since it stopped writing the model,
   and its row comes from the earlier run. The top row was timed on the RTL
   before the walk result's `ad_write_checked` bit, against the L1 and pool
-  models of that RTL. The whole block is not
-  synthesized in one run. The thinnest setup path before placement is in
-  the L1 (262.1 ps, `synth-l1`).
+  models of that RTL. The whole block is not synthesized in one run. The
+  thinnest setup path before placement is in the L1 (262.1 ps,
+  `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: the estimate for `make ci` from its parts measured on the loaded
