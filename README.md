@@ -143,39 +143,27 @@ and prints the tally, the checks that used the most CPU time, the CPU time by
 kind of check, and the wall and CPU time of `make ci`. Under `make ci` every
 recipe line runs under GNU time, and each check leaves its wall and CPU
 seconds in `build/ci/cpu/<check>`. CI runs Verilator and slang lint and Yosys
-elaboration of three builds, the 11 unit tests, 116 top-level runs on three
-builds, the two formal proofs, the Spike replay, the 30 mutant rows and the
-coverage check, 171 checks.
+elaboration of three builds, the 11 unit tests, 118 top-level runs on three
+builds, the two formal proofs, the two Spike replays, the 30 mutant rows and
+the coverage check, 173 checks.
 
-The last `.ci/run` on a clean clone took 2,330 s of wall time and 13,293 s
-of CPU time (171 passed, 0 failed, and the 6 known failures below) while two
-synthesis runs shared the machine. It still built slices3 (16 cores, 3
-slices, 8 walkers) as a fourth top-level build, and `.ci/run` has not been
-run in full since. The CPU time of its parts was then measured one check at a
-time with `make CPU_TIMES=1 <check>`, while layout and synthesis runs held the
-load average of this 8-core machine between 15 and 21. The table below gives
-those figures in CPU seconds, with estimates where a part was not measured
-whole. Top-level runs are the CPU time that each simulation of the last CI
-run printed, with the odd runs measured again.
+A `.ci/run` on a clean clone with an empty HOME took 1,974 s of wall time
+and 10,433 s of CPU time on this 8-core machine (173 passed, 0 failed). A layout and a
+synthesis run shared the machine for its first 25 minutes. The CPU time by kind of check, as
+`.ci/run` printed it, is given below.
 
-| Part                         | Before | Now    | Source of the figure                                               |
-|------------------------------|-------:|-------:|--------------------------------------------------------------------|
-| default build (coverage)     | 3,300  | 3,300  | estimated from its first 188 of 417 MB of C++ (1,494 s after Verilator's 248 s) |
-| odd build                    | 1,370  | 1,483  | measured on (10, 3, 5), the old (10, 2, 5) scaled by its 183 MB of C++ |
-| small build                  | 700    | 700    | odd scaled by C++ size (93 MB against 198 MB)                      |
-| slices3 build (`-O0`)        | 1,100  | 0      | 278 MB of C++ at the `-O0` rate of three odd files                 |
-| top-level runs               | 1,440  | 1,230  | slices3 runs 218 s at `-O0`, odd runs 118 s before and 130 s now   |
-| unit tests (11)              | 1,966  | 1,966  | measured, each a coverage build and its run                        |
-| mutant rows (30)             | 2,980  | 1,400  | rows 1, 13, 17, 20, 23 and 25 measured, the others scaled by unit  |
-| Verilator lint               | 381    | 252    | measured (default 142, slices3 129, odd 75, small 36)              |
-| Yosys elaboration            | 716    | 485    | measured (default 261, slices3 231, odd 162, small 62)             |
-| formal, slang and coverage   | 85     | 84     | measured (proofs 52 and 22, slang 1 per build, merge 7)            |
-| total                        | 14,040 | 10,900 | sum, without the Spike programs                                    |
+| Part                      | CPU s  |
+|---------------------------|-------:|
+| top-level builds (3)      | 4,977  |
+| unit tests (11)           | 1,950  |
+| mutant rows (30)          | 1,735  |
+| top-level runs (118)      |   967  |
+| Yosys elaboration         |   426  |
+| Verilator and slang lint  |   251  |
+| formal, Spike, coverage   |   106  |
+| all checks                | 10,412 |
 
-Verilator lint of odd was measured on the old build and its elaboration on
-the new one, and each figure is used for both. The sum before is 6 % above
-the measured 13,293 s, so the estimate for the current `make ci` is about
-10,300 CPU s on the loaded machine.
+The default build alone took 2,658 CPU s, odd 1,554 and small 765.
 
 The unit tests and the default top-level build are coverage builds, and the
 small and odd builds are plain, because instrumentation added 35 % to the
@@ -464,18 +452,15 @@ Requirement conflicts and misses:
   `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
-- CI time: the estimate for `make ci` from its parts measured on the loaded
-  machine is about 10,300 CPU s (Building and testing), against the aim of
-  half an hour and about 9,000 CPU s. On a 2-core machine this is at least
-  1.5 hours, inside CI's two-hour limit with little room. The largest parts
-  are the default build (about 3,300 CPU s), the unit tests (1,966) and the
-  mutant rows (about 1,400). The load inflates CPU time as well, because the
-  walk-cache bench run took 53 CPU s here against 29 s when its compile
-  level was chosen, so a quiet machine should need less, but this has not
-  been measured. Compiling at `-Og` instead of `-O1` took 43 % off the
-  compile time of three large files of the odd build, and in `unit-l2` it
-  took 11 % off the build and added 11 % to the run. It has not been tried
-  on a whole top-level build.
+- CI time: `.ci/run` took 1,974 s of wall time and 10,433 CPU s (Building
+  and testing), against the aims of half an hour and about 9,000 CPU s. Two
+  rounds of cuts were made (only the default top-level build instrumented,
+  then the slices3 build folded into odd and the mutant copies given back
+  their C++ cache), from 13,293 CPU s. On a 2-core machine the run needs at
+  least 87 minutes, inside CI's two-hour limit with little room. The next
+  lever is the C++ optimization level of the top-level builds (`-Og` took
+  43 % off the compile time of three large files of the odd build and added
+  11 % to the run of `unit-l2`), which has not been tried on a whole build.
 - Two slices are no longer built at the top level. The slices3 build (16
   cores, 3 slices) was folded into odd, which now has 3 slices instead of
   2, to save one top-level build of the whole block. Two slices are run by
@@ -483,13 +468,11 @@ Requirement conflicts and misses:
   unit benches only, and 16 cores with 3 slices by none (the crossbar bench
   runs 4 cores with 3 slices).
 
-Failing tests, each listed in `dv/tests/known_failures.txt`:
-
-- `top-default-merged_ad_write_denied`: waiters merged into a walk whose
-  VS-stage A/D write the G stage denies are now answered in the
-  architecture's order, and the test passes on the small build with no
-  wrong answer in its 128 cases. It stays listed until it has run on the
-  default build.
+Failing tests: none is listed in `dv/tests/known_failures.txt`. The last
+`.ci/run` passed `top-default-merged_ad_write_denied` and
+`top-small-merged_ad_write_denied`, which show that merged waiters of a walk
+whose VS-stage A/D write the G stage denies are answered in the
+architecture's order.
 
 Weaknesses found while testing:
 
@@ -570,9 +553,11 @@ Weaknesses found while testing:
 - Top-level tests seed the design's random initial state with the test's own
   seed, and CI runs that seed alone. `make top-seeds` runs every listed test
   on other seeds, outside CI. On the default build with seeds 1001, 1002 and
-  1003, 177 of the 183 runs passed, and the six that failed are
-  `measure_l2_hit_slow` and `l1_store_stream_one_copy`, listed above. The
-  small, slices3 and odd builds were not run on other seeds.
+  1003, 177 of the 183 runs passed, and the six that failed were
+  `measure_l2_hit_slow` and `l1_store_stream_one_copy`, both since fixed.
+  Those seeds ran on the RTL before the L1 fill, memory-port and
+  merged-waiter changes and have not been run again, and the small and odd
+  builds were not run on other seeds.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
