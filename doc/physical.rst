@@ -255,8 +255,9 @@ were short by up to 8.7 ps. Nearly all are AR, AW and W outputs, the worst
 hold margin by 2.8 ps before placement (``synth-axi``), misses the margin
 with the 75 ps allowance by 5.4 ps at BC and meets it by 134.3 ps at WC. A
 second run with the 10 ps margin, resumed from the first run's placement,
-was still in progress when these results were written, so the memory port
-has no passing layout yet.
+was stopped after clock tree synthesis, so the memory port has no passing
+layout yet. Both runs took the RTL before the port gained its same-cycle
+mark input (``pool_axi_mark``).
 
 The shootdown ring did not finish (``pnr-ring``). With the new constraints it
 passed clock tree synthesis and global routing. After CTS, 421 endpoints

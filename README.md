@@ -390,8 +390,9 @@ maximum delay. Slacks are in ps.
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
-margin was set, and its second run, with the margin, had not finished when
-these figures were written. The ring's cell count is from its global-route
+margin was set, and its second run, with the margin, was stopped after
+clock tree synthesis and has no result. Both memory-port runs took the RTL
+before the port gained its same-cycle mark input (`pool_axi_mark`). The ring's cell count is from its global-route
 result. The crossbar, L1, walker pool and slice have not been laid out.
 
 ## Known issues
@@ -415,14 +416,14 @@ Requirement conflicts and misses:
   The register block's layout meets it, with the 75 ps skew allowance on
   top, by 18.5 ps at the fast corner (`pnr-regs`, second run). The memory
   port's first layout misses it on `m_axi_awaddr` by 5.4 ps at the fast
-  corner with the allowance (`pnr-axi`), and its second run had not
-  finished.
+  corner with the allowance (`pnr-axi`), and its second run was stopped
+  before routing.
 - Layout: only the register block passes `make pnr-regs`, in its second
   run with a 10 ps hold repair margin. Its first run missed hold at the fast
   corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
   first run, without the margin, misses hold at the fast corner by up to
-  8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run had not
-  finished. The ring passes CTS and global routing with no negative slack,
+  8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run was
+  stopped before routing. The ring passes CTS and global routing with no negative slack,
   but its detailed routing was stopped at 9.3 GB, about a quarter into its
   first pass, as its memory outgrew the machine. The crossbar, L1, walker
   pool and slice have not been laid out.
