@@ -621,14 +621,14 @@ module sst_walk_step
       ACT_RESULT, ACT_REWALK, ACT_DROP:        step_ctx_wb_state = CTX_FREE;
     endcase
 
-    step_rsp_valid                 = valid_q && (action inside {ACT_RESULT, ACT_REWALK, ACT_DROP});
-    step_rsp                       = '0;
-    step_rsp.slice                 = cur_q.req.slice;
-    step_rsp.mshr                  = cur_q.req.mshr;
-    step_rsp.rewalk                = (action == ACT_REWALK);
-    step_rsp.dropped               = (action == ACT_DROP);
-    step_rsp.result.fault          = fault;
-    step_rsp.result.fault_gpa      = fault_gpa;
+    step_rsp_valid                   = valid_q && (action inside {ACT_RESULT, ACT_REWALK, ACT_DROP});
+    step_rsp                         = '0;
+    step_rsp.slice                   = cur_q.req.slice;
+    step_rsp.mshr                    = cur_q.req.mshr;
+    step_rsp.rewalk                  = (action == ACT_REWALK);
+    step_rsp.dropped                 = (action == ACT_DROP);
+    step_rsp.result.fault            = fault;
+    step_rsp.result.fault_gpa        = fault_gpa;
     step_rsp.result.fault_implicit   = fault_implicit;
     step_rsp.result.ad_write_checked = ad_write_checked;
     if (action == ACT_RESULT && fault == FAULT_NONE) begin
