@@ -310,54 +310,50 @@ the worst setup path of the top that starts or ends at a unit model.
 | regs  |   7058 |  1098.5 |      0 |  887.3 |  1774.7 |   602.7 |      - |          - |    51.3 |    -1.3 | `synth-regs`  |
 | ring  |  18018 |  2602.7 |      0 |  938.9 |   997.4 |   455.8 |      - |          - |    52.0 |    35.2 | `synth-ring`  |
 | axi   |   9367 |  1475.8 |      0 |  553.0 |  1879.8 |   535.8 |      - |          - |    46.1 |    -2.8 | `synth-axi`   |
-| xbar  | 144976 | 17359.0 |      0 |  938.3 |  1659.9 |  1071.6 |  342.4 |          - |    77.8 |    36.4 | `synth-xbar`  |
+| xbar  | 146602 | 17467.3 |      0 |  928.5 |  1627.5 |  1035.7 |  336.7 |          - |    79.4 |    36.9 | `synth-xbar`  |
 | l1    |  71107 |  9728.3 |      0 |  262.1 |   707.3 |   285.6 |      - |          - |    45.2 |    36.5 | `synth-l1`    |
-| pool  | 187791 | 28023.6 |      0 |  653.8 |   686.1 |   580.7 |      - |          - |    26.2 |       - | `synth-pool`  |
-| slice | 285207 | 49425.1 |    112 |  446.8 |   389.4 |   602.9 |      - |          - |    29.4 |    19.8 | `synth-slice` |
-| top   |      5 |     0.9 |      0 |      - |  1667.5 |       - |      - |      760.0 |    46.3 |    30.8 | `synth-top`   |
+| pool  | 187935 | 28061.1 |      0 |  624.9 |   668.8 |   593.2 |  312.3 |          - |    25.8 |    30.4 | `synth-pool`  |
+| slice | 285178 | 49418.4 |    112 |  446.8 |   389.3 |   602.9 |      - |          - |    25.6 |    19.8 | `synth-slice` |
+| top   |      5 |     0.9 |      0 |      - |  1631.6 |       - |      - |      666.8 |    46.3 |    30.8 | `synth-top`   |
 
-Setup meets the margin on every unit. Hold fails before placement on
-`s_apb_pslverr` of the register block and on the AW and W outputs of the
-memory port (see known issues). The walker pool's in2out path is the mark
-that it passes to the memory port in the cycle a message arrives, and the
-memory port's in2reg path is the same mark at the port. `synth-slice` took
-about 55 minutes and `synth-l1` about 32 minutes on a machine shared with
-other runs.
+Setup meets the margin on every unit and on the top. Hold fails before
+placement on `s_apb_pslverr` of the register block by 1.3 ps at the fast
+corner (`synth-regs`) and on the AW and W outputs of the memory port by
+2.8 ps (`m_axi_awaddr[0]`, `synth-axi`), both recorded in known issues. The
+walker pool's in2out path is the mark that it passes to the memory port in
+the cycle a message arrives (`ring_pool_msg` to `pool_axi_mark`), and the
+memory port's in2reg path is the same mark at the port.
 
-The pool row is from a run of the present RTL that was stopped while it
-wrote the timing models, so its in2out slack and fast-corner hold were not
-read. The slice row predates the result's `ad_write_checked` bit, which
-the slice passes through and clears on an L2 hit, and has not been run
-again.
+The runs were made two at a time on a machine shared with other builds.
+`make synth-pool` took 37 minutes, `synth-xbar` 36, `synth-slice` 29,
+`synth-l1` 17 and `synth-top` about 4, and the other units under two
+minutes each. Yosys peaked at 1.3 GB (`synth-xbar`), and no run, OpenSTA
+included, went above 1.7 GB of resident memory.
 
-The crossbar row is taken from the reports that `make synth-xbar` printed
-before it was stopped in `write_timing_model`, after about an hour without
-a model. The crossbar is a combinational network between 24,294 input bits
-and 22,460 output bits with 128 flops. Its first timing update alone took
-27 minutes, and the model repeats a timing search from every input bit and
-edge. `make synth-xbar` therefore writes no model, and the top reads the
-crossbar's netlist instead. The crossbar has not been synthesized again
-since that change.
+The crossbar is a combinational network between 24,302 input bits and
+22,588 output bits with 128 flops. An earlier run of `make synth-xbar` was
+stopped in `write_timing_model` after about an hour without a model,
+because the model repeats a timing search from every input bit and edge.
+`make synth-xbar` therefore writes no model, and the top reads the
+crossbar's mapped netlist instead. The crossbar's in2out path runs from an
+L1 request valid through a request lane to a slice request valid.
 
-`make synth-top` meets the margin and took about 5 minutes. It was run
-on the RTL before the walk result gained its `ad_write_checked` bit, with
-the L1 and pool models of that RTL. The top's own
-logic is the reset synchronizer and a tie cell (5 cells). Its reg2reg path
-lies inside the crossbar, between two request-lane mask flops. The worst
-path between two units runs from an L1 request through the crossbar into a
-slice, with 1,151.2 ps of slack, and the worst unit path overall runs from
-an L1 to a response port (760.0 ps). Reset release into the crossbar is not
-timed, as in its own run. The 114 ports and unit pins driven by unit
-outputs that the unit ties to a constant (bit 0 of every L1 response and
-fixed AXI fields such as `m_axi_arburst`, for example) have no arc in the
-models. They are accepted unconstrained and listed in `tied_ends.rpt` of
-the run.
+The top's own logic is the reset synchronizer and a tie cell (5 cells). Its
+reg2reg path lies inside the crossbar, between two request-lane mask flops.
+The worst path between two units runs from an L1 request through the
+crossbar into a slice, with 1,151.6 ps of slack, and the worst unit path
+overall runs from an L1 to a data response port (666.8 ps,
+`dtlb_core_rsp`). Reset release into the crossbar is not timed, as in its
+own run. The 114 ports and unit pins driven by unit outputs that the unit
+ties to a constant (bit 0 of every L1 response and fixed AXI fields such as
+`m_axi_arburst`, for example) have no arc in the models. They are accepted
+unconstrained and listed in `tied_ends.rpt` of the run.
 
-The slice's budget is under 300,000 standard cells. Of its 21,936 flops,
+The slice's budget is under 300,000 standard cells. Of its 21,938 flops,
 8,192 stay in flops by design: the valid bits (1,280), the 5-bit context
 tags (6,400) and the replacement pointers (512), because an invalidation
 clears many valid bits in one cycle and a VM-scoped type compares every
-context tag at once. The MSHRs hold 6,150 flops, the context table 3,488,
+context tag at once. The MSHRs hold 6,152 flops, the context table 3,488,
 and the lookup pipeline, walk epochs, fill forwarding and invalidation
 engine the rest. Each entry of a RAM row sits on its own macro columns,
 because its write-mask bit drives the write enables of its own tiles. By
@@ -442,15 +438,11 @@ Requirement conflicts and misses:
   shared machine ran out of memory, so the top-level test has not been run
   on the netlist.
 - `make synth-top` times six units by their OpenSTA models and the crossbar
-  by its netlist, because the crossbar's model takes hours to write (see
-  Synthesis and timing). The models carry only the late delay of each arc,
-  so hold between units rests on the minimum port delays of the unit runs.
-  `make synth-xbar` has not been run since it stopped writing the model,
-  and its row comes from the earlier run. The top row was timed on the RTL
-  before the walk result's `ad_write_checked` bit, against the L1 and pool
-  models of that RTL. The whole block is not synthesized in one run. The
-  thinnest setup path before placement is in the L1 (262.1 ps,
-  `synth-l1`).
+  by its netlist, because the crossbar's model was not written within an
+  hour (see Synthesis and timing). The models carry only the late delay of
+  each arc, so hold between units rests on the minimum port delays of the
+  unit runs. The whole block is not synthesized in one run. The thinnest
+  setup path before placement is in the L1 (262.1 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
 - CI time: `.ci/run` took 1,974 s of wall time and 10,433 CPU s (Building
