@@ -517,6 +517,237 @@ task automatic test_merged_ad_write_denied();
 endtask
 
 // ---------------------------------------------------------------------------
+// HW_AD_EN cleared under a walk whose VS-stage A/D write is denied
+// ---------------------------------------------------------------------------
+// A walk starts with HW_AD_EN set, and its read of the VS leaf PTE is held.
+// HW_AD_EN is then cleared, and requests to the same page that are accepted
+// after the write join the walk's miss entry or MSHR. Only the new value
+// applies to them. The write is moved against the release of the held read,
+// so the walk's remaining steps see either value.
+localparam int unsigned SWITCH_RELEASE = 8;
+localparam int unsigned SWITCH_OFFSETS = 25;
+localparam int unsigned SWITCH_JOINERS = 4;
+
+typedef enum int {
+  SWITCH_A_CLEAR,
+  SWITCH_D_CLEAR
+} switch_leaf_e;
+
+typedef struct {
+  int unsigned core;
+  int unsigned port;
+  sst_access_e access;
+} switch_joiner_t;
+
+function automatic switch_joiner_t switch_joiner(switch_leaf_e leaf, int unsigned first_core, int unsigned joiner);
+  int unsigned other;
+  int unsigned third;
+  other = (first_core + 1) % N_CORES;
+  third = (first_core + 2) % N_CORES;
+  case (joiner)
+    0:       return '{core: first_core, port: PORT_DATA, access: leaf == SWITCH_A_CLEAR ? ACCESS_LOAD : ACCESS_STORE};
+    1:       return '{core: other, port: PORT_DATA, access: leaf == SWITCH_A_CLEAR ? ACCESS_LOAD : ACCESS_STORE};
+    2:       return '{core: other, port: PORT_INST, access: ACCESS_FETCH};
+    default: return '{core: third, port: PORT_DATA, access: leaf == SWITCH_A_CLEAR ? ACCESS_STORE : ACCESS_LOAD};
+  endcase
+endfunction
+
+// Read of the PTE that is held on the bus, or -1
+function automatic int held_read_of(sst_pa_t pte);
+  foreach (env.axi.read_log[r]) begin
+    if (env.axi.read_log[r].held && env.axi.read_log[r].returned < 0 && !env.axi.read_log[r].lock &&
+        env.axi.read_log[r].addr[PA_W-1:3] == pte[PA_W-1:3])
+      return int'(env.axi.read_log[r].id);
+  end
+  return -1;
+endfunction
+
+task automatic test_merged_ad_denied_hw_ad_off();
+  sst_pt_vm      vms[2];
+  sst_pt_space   spaces[2];
+  bit [7:0]      leaves[2];
+  bit [31:0]     ctrl;
+  int unsigned   rounds;
+  int unsigned   first_implicit;
+  int unsigned   first_page;
+  int unsigned   joined;
+  int unsigned   joined_faults;
+  int unsigned   joined_wrong;
+  int unsigned   late;
+  int unsigned   late_wrong;
+  int unsigned   reached;
+
+  header_load();
+  builder.guest_table_g_flags = FLAGS_G_TABLE_NO_WRITE;
+  vms[0]    = builder.new_vm(MODE_SV39, VMID_W'(14'h0f20));
+  vms[1]    = builder.new_vm(MODE_SV48, VMID_W'(14'h0f21));
+  spaces[0] = builder.new_guest_space(vms[0], MODE_SV48, ASID_W'(16'h0f22));
+  spaces[1] = builder.new_guest_space(vms[1], MODE_SV39, ASID_W'(16'h0f23));
+  leaves    = '{FLAG_V | FLAG_R | FLAG_W | FLAG_X, FLAGS_RWX_D_CLEAR};
+  env.axi.latency_min = 1;
+  env.axi.latency_max = 2;
+  env.axi.log_enable  = 1'b1;
+  reg_read("CTRL", ctrl);
+  rounds         = 0;
+  first_implicit = 0;
+  first_page     = 0;
+  joined         = 0;
+  joined_faults  = 0;
+  joined_wrong   = 0;
+  late           = 0;
+  late_wrong     = 0;
+  reached        = 0;
+
+  for (int unsigned offset = 0; offset < SWITCH_OFFSETS; offset++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      switch_leaf_e    leaf;
+      sst_pt_space     space;
+      sst_pt_mapping   page;
+      sst_word_t       va;
+      sst_pa_t         leaf_addr;
+      sst_ppn_t        leaf_page;
+      sst_lookup_req_t first;
+      sst_lookup_req_t reqs[SWITCH_JOINERS];
+      switch_joiner_t  joiners[SWITCH_JOINERS];
+      sst_ref_result   expected;
+      sst_tb_request   first_record;
+      int unsigned     first_core;
+      int unsigned     round_joined;
+      int unsigned     round_wrong;
+      int              id;
+      int unsigned     waited;
+      longint          released;
+      longint          switched;
+      longint          either_before;
+      longint          write_start;
+      longint          leaf_returned;
+      int unsigned     round_joined_faults;
+
+      leaf       = switch_leaf_e'(kind);
+      space      = spaces[rounds % 2];
+      first_core = rounds % N_CORES;
+      page       = merged_page(space, LEVEL_4K, leaves[kind], MERGED_G_ALL, va);
+      leaf_addr  = builder.pte_addr(space, page.va, LEVEL_4K, 1'b0);
+      leaf_page  = sst_ppn_t'(leaf_addr >> PAGE_SHIFT);
+      first      = make_req(va, make_attr(leaf == SWITCH_A_CLEAR ? ACCESS_LOAD : ACCESS_STORE, PRIV_S), space.ctx());
+      expected   = expect_now(first);
+      if (expected.fault != FAULT_GUEST_PAGE || !expected.fault_implicit)
+        $fatal(1, "merged_ad_denied_hw_ad_off: the model gives %s for the first request", expected.sprint());
+
+      // first request, its VS leaf read held
+      env.axi.read_log.delete();
+      env.finished.delete();
+      env.keep_finished = 1'b1;
+      either_before     = env.ad_either_answers;
+      env.axi.hold_pages[leaf_page] = 1'b1;
+      settle();
+      env.push(first_core, PORT_DATA, first);
+      id     = -1;
+      waited = 0;
+      while (id < 0 && waited < HELD_WAIT) begin
+        tick();
+        waited++;
+        id = held_read_of(leaf_addr);
+      end
+      env.axi.hold_pages.delete(leaf_page);
+      if (id < 0) begin
+        env.error($sformatf("merged_ad_denied_hw_ad_off: round %0d never read the VS leaf PTE %h", rounds, leaf_addr));
+        env.axi.release_all(env.cycle + 1);
+        drain(4000);
+        env.keep_finished = 1'b0;
+        rounds++;
+        continue;
+      end
+
+      // HW_AD_EN cleared, then the joiners
+      released = env.cycle + SWITCH_RELEASE;
+      env.axi.release_reads(id, released);
+      tick(offset);
+      write_start = env.cycle;
+      reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, 0));
+      env.ad_switch(1'b0);
+      switched = env.cycle;
+      for (int unsigned j = 0; j < SWITCH_JOINERS; j++) begin
+        joiners[j] = switch_joiner(leaf, first_core, j);
+        reqs[j]    = make_req(va + sst_word_t'(8 * (j + 1)), make_attr(joiners[j].access, PRIV_S), space.ctx());
+        expected   = expect_now(reqs[j]);
+        if (expected.fault != (joiners[j].access == ACCESS_STORE || leaf == SWITCH_A_CLEAR ? FAULT_PAGE : FAULT_NONE))
+          $fatal(1, "merged_ad_denied_hw_ad_off: the model gives %s with HW_AD_EN clear", expected.sprint());
+        env.push(joiners[j].core, joiners[j].port, reqs[j]);
+      end
+      drain(4000);
+      env.keep_finished = 1'b0;
+      reg_write("CTRL", field_put("CTRL", "HW_AD_EN", ctrl, 1));
+      env.ad_switch(1'b1);
+
+      // answers of the joiners, by whether the first was still outstanding
+      first_record = null;
+      foreach (env.finished[f])
+        if (env.finished[f].core == first_core && env.finished[f].port == PORT_DATA && env.finished[f].req.va == va)
+          first_record = env.finished[f];
+      if (first_record == null) begin
+        env.error($sformatf("merged_ad_denied_hw_ad_off: round %0d lost its first request", rounds));
+        rounds++;
+        continue;
+      end
+      round_joined        = 0;
+      round_joined_faults = 0;
+      round_wrong         = 0;
+      foreach (env.finished[f]) begin
+        sst_tb_request record;
+        record = env.finished[f];
+        if (record == first_record || record.accept_cycle <= switched) continue;
+        if (record.accept_cycle < first_record.finish_cycle) begin
+          round_joined++;
+          joined++;
+          if (record.req.attr.access == ACCESS_STORE || leaf == SWITCH_A_CLEAR) begin
+            joined_faults++;
+            round_joined_faults++;
+          end
+          if (record.rejected) begin
+            joined_wrong++;
+            round_wrong++;
+          end
+        end else begin
+          late++;
+          if (record.rejected) late_wrong++;
+        end
+      end
+
+      // The walk read its leaf before the write began, and a request that
+      // needs the update joined it after the write
+      leaf_returned = -1;
+      foreach (env.axi.read_log[r])
+        if (env.axi.read_log[r].held && env.axi.read_log[r].addr[PA_W-1:3] == leaf_addr[PA_W-1:3])
+          leaf_returned = env.axi.read_log[r].returned;
+      if (leaf_returned >= 0 && leaf_returned < write_start && round_joined_faults != 0) reached++;
+
+      // The scoreboard counts an answer that only the earlier value explains
+      if (first_record.finish_cycle > switched) begin
+        if (env.ad_either_answers != either_before) first_implicit++;
+        else first_page++;
+      end
+      if (round_wrong != 0)
+        $display("CASE %0d @%0d: %s leaf, VS PTE %h read held on id %0d and released at %0d, HW_AD_EN write done at %0d, first request answered at %0d, %0d of %0d joiners wrong",
+                 rounds, env.cycle, leaf.name(), leaf_addr, id, released, switched, first_record.finish_cycle,
+                 round_wrong, round_joined);
+      rounds++;
+    end
+  end
+  env.axi.log_enable          = 1'b0;
+  builder.guest_table_g_flags = FLAGS_URW_AD;
+
+  $display("MEASURE make test: merged_ad_denied_hw_ad_off, %0d rounds, %0d requests joined a walk in flight after HW_AD_EN was cleared (%0d expect a page fault), %0d of them answered wrong",
+           rounds, joined, joined_faults, joined_wrong);
+  $display("MEASURE make test: merged_ad_denied_hw_ad_off, %0d rounds read the VS leaf before the write and were joined by a request that needs the update, first requests answered after the write: %0d with the implicit guest-page fault, %0d with the page fault",
+           reached, first_implicit, first_page);
+  $display("MEASURE make test: merged_ad_denied_hw_ad_off, %0d requests accepted after the first was answered, %0d of them answered wrong",
+           late, late_wrong);
+  if (reached == 0)
+    env.error("merged_ad_denied_hw_ad_off: no walk that read its VS leaf before the write was joined by a request that needs the update");
+endtask
+
+// ---------------------------------------------------------------------------
 // Slice row collisions
 // ---------------------------------------------------------------------------
 // Fills of other ASIDs at the same virtual pages land in the same sets,

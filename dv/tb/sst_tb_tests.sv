@@ -1316,6 +1316,7 @@ module sst_tb_tests
       "l1_store_stream_one_copy":           test_l1_store_stream_one_copy();
       "l1_store_d_clear_hw_ad_off":         test_l1_store_d_clear_hw_ad_off();
       "merged_ad_write_denied":             test_merged_ad_write_denied();
+      "merged_ad_denied_hw_ad_off":         test_merged_ad_denied_hw_ad_off();
       "slice_row_collision":                test_slice_row_collision();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase

@@ -143,12 +143,13 @@ and prints the tally, the checks that used the most CPU time, the CPU time by
 kind of check, and the wall and CPU time of `make ci`. Under `make ci` every
 recipe line runs under GNU time, and each check leaves its wall and CPU
 seconds in `build/ci/cpu/<check>`. CI runs Verilator and slang lint and Yosys
-elaboration of three builds, the 11 unit tests, 118 top-level runs on three
+elaboration of three builds, the 11 unit tests, 120 top-level runs on three
 builds, the two formal proofs, the two Spike replays, the 30 mutant rows and
-the coverage check, 173 checks.
+the coverage check, 175 checks.
 
 A `.ci/run` on a clean clone with an empty HOME took 1,974 s of wall time
-and 10,433 s of CPU time on this 8-core machine (173 passed, 0 failed). A layout and a
+and 10,433 s of CPU time on this 8-core machine (173 passed, 0 failed), before
+the two runs of `merged_ad_denied_hw_ad_off` were added. A layout and a
 synthesis run shared the machine for its first 25 minutes. The CPU time by kind of check, as
 `.ci/run` printed it, is given below.
 
@@ -469,8 +470,28 @@ Requirement conflicts and misses:
   unit benches only, and 16 cores with 3 slices by none (the crossbar bench
   runs 4 cores with 3 slices).
 
-Failing tests: none is listed in `dv/tests/known_failures.txt`. The last
-`.ci/run` passed `top-default-merged_ad_write_denied` and
+Failing tests, each listed in `dv/tests/known_failures.txt`:
+
+- `top-small-merged_ad_denied_hw_ad_off`,
+  `top-default-merged_ad_denied_hw_ad_off`: a request that is accepted
+  after `HW_AD_EN` is cleared and joins the L1 miss entry of a walk whose
+  VS-stage A/D write the G stage denied receives the walk's implicit
+  guest-page fault. Its lookup and its drain both come after the write, so
+  the interface specification (register block, enables) gives it the page
+  fault of an A or D bit needed with hardware update disabled, which is
+  what the reference model expects. With seed 503 the small build answers 2
+  of the 66 joined requests that expect a page fault wrongly, in the two
+  rounds in which the walk read its VS leaf before the write and a request
+  of the first request's own L1 joined after it. In round 18 core 2 loads
+  at privilege S from a leaf with R, W and X set and A and D clear. The
+  load's VS leaf read is released at cycle 2253 and the write completes at
+  2258. A second load of core 2 to the page is accepted after the write and
+  completes at 2262, in the same cycle as the first, with the implicit
+  guest-page fault at the GPA of the VS-stage PTE.
+  The default build has not been run with this test. It is listed by
+  reasoning, because its L1 is the same.
+
+The last `.ci/run` passed `top-default-merged_ad_write_denied` and
 `top-small-merged_ad_write_denied`, which show that merged waiters of a walk
 whose VS-stage A/D write the G stage denies are answered in the
 architecture's order.
@@ -484,11 +505,20 @@ Weaknesses found while testing:
   VS-stage update and that the G stage denies, when the answer came from an
   L2 hit or from a walk that did not check the write (interface
   specification, A and D updates).
-- Found by reasoning and not tested: when the hardware A/D enable is
-  switched off while a walk whose VS-stage A/D write the G stage denies is
-  in flight, a merged request that needs the update receives the walk's
-  implicit guest-page fault where the new setting would give it a page
-  fault.
+- When the hardware A/D enable is switched off while a walk whose VS-stage
+  A/D write the G stage denies is in flight, a request that joins the walk
+  after the write and needs the update receives the walk's implicit
+  guest-page fault where the new setting gives a page fault
+  (`merged_ad_denied_hw_ad_off`, failing tests above). The specification
+  applies the enable of the lookup cycle to the hit channel and the enable
+  of the drain cycle to the completion, and lets a walk in progress use
+  either value. The enable at the walk's start therefore never decides the
+  answer of a request accepted after the write. A request already
+  outstanding at the write may be answered with either value, and the
+  scoreboard accepts both. The answer is always a fault of the right
+  request, never a translation. The window is a few cycles wide: of the 25
+  write times that the test sweeps against the release of the walk's leaf
+  read, only one gave a wrong answer on the small build.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
@@ -552,13 +582,18 @@ Weaknesses found while testing:
 - The Spike replay sends one touch at a time from one core, with one ASID
   and one VMID per program and no access-fault case.
 - Top-level tests seed the design's random initial state with the test's own
-  seed, and CI runs that seed alone. `make top-seeds` runs every listed test
-  on other seeds, outside CI. On the default build with seeds 1001, 1002 and
+  seed, and CI runs that seed alone. `make top-seeds` runs the listed runs
+  of `SEED_RUNS` (all by default) on each seed of `SEEDS` (1001 to 1004 by
+  default), outside CI. On the default build with seeds 1001, 1002 and
   1003, 177 of the 183 runs passed, and the six that failed were
   `measure_l2_hit_slow` and `l1_store_stream_one_copy`, both since fixed.
   Those seeds ran on the RTL before the L1 fill, memory-port and
-  merged-waiter changes and have not been run again, and the small and odd
-  builds were not run on other seeds.
+  merged-waiter changes and have not been run again. On the small build
+  all 129 runs of its 43 listed tests passed on seeds 2001, 2002 and 2003
+  (`make top-seeds SEEDS="2001 2002 2003"` with `SEED_RUNS` set to the
+  small build's runs, 12 minutes with `JOBS=2`), on the RTL of this
+  repository and before `merged_ad_denied_hw_ad_off` was added. The odd
+  build was not run on other seeds.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
