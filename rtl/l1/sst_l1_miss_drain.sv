@@ -141,11 +141,12 @@ module sst_l1_miss_drain
       // check of that write, which comes after its first-stage check and
       // before the final GPA is translated. When the walk did not make that
       // check, or the waiter needs the final translation that the walk did
-      // not make, the waiter is sent again with its own access.
+      // not make, the waiter is sent again with its own access. With hardware
+      // updates off in the drain cycle, the missing bit is a page fault.
       if (drain_result.fault != FAULT_NONE) begin
         verdict = drain_result.fault;
         if (drain_ad_write_denied) begin
-          if (s1_denied) verdict = FAULT_PAGE;
+          if (s1_denied || (!ad_enable && s1_ad_missing)) verdict = FAULT_PAGE;
           else stay = !s1_ad_missing;
         end else if (drain_final_guest_fault) begin
           if (s1_denied || (!ad_enable && s1_ad_missing)) verdict = FAULT_PAGE;

@@ -368,7 +368,7 @@ module tb_l1
 
     // A/D write denied by the G stage
     if (result.fault == FAULT_GUEST_PAGE && result.fault_implicit && result.ad_write_checked) begin
-      if (s1_denied) return FAULT_PAGE;
+      if (s1_denied || (!cfg.hw_ad_enable && s1_needs_ad)) return FAULT_PAGE;
       stays = !s1_needs_ad;
       return FAULT_GUEST_PAGE;
     end

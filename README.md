@@ -470,29 +470,14 @@ Requirement conflicts and misses:
   unit benches only, and 16 cores with 3 slices by none (the crossbar bench
   runs 4 cores with 3 slices).
 
-Failing tests, each listed in `dv/tests/known_failures.txt`:
-
-- `top-small-merged_ad_denied_hw_ad_off`,
-  `top-default-merged_ad_denied_hw_ad_off`: a request that is accepted
-  after `HW_AD_EN` is cleared and joins the L1 miss entry of a walk whose
-  VS-stage A/D write the G stage denied receives the walk's implicit
-  guest-page fault. Its lookup and its drain both come after the write, so
-  the interface specification (register block, enables) gives it the page
-  fault of an A or D bit needed with hardware update disabled, which is
-  what the reference model expects. With seed 503 the small build answers 2
-  of the 66 joined requests that expect a page fault wrongly, in the two
-  rounds in which the walk read its VS leaf before the write and a request
-  of the first request's own L1 joined after it. In round 18 core 2 loads
-  at privilege S from a leaf with R, W and X set and A and D clear. The
-  load's VS leaf read is released at cycle 2253 and the write completes at
-  2258. A second load of core 2 to the page is accepted after the write and
-  completes at 2262, in the same cycle as the first, with the implicit
-  guest-page fault at the GPA of the VS-stage PTE.
-  The default build has not been run with this test. It is listed by
-  reasoning, because its L1 is the same.
-
-The last `.ci/run` passed `top-default-merged_ad_write_denied` and
-`top-small-merged_ad_write_denied`, which show that merged waiters of a walk
+Failing tests: none is listed in `dv/tests/known_failures.txt`. The L1
+drain now applies the hardware A/D enable of the drain cycle to a waiter of
+a walk whose VS-stage A/D write the G stage denied, so a request that joins
+such a walk after `HW_AD_EN` is cleared receives the page fault
+(`top-small-merged_ad_denied_hw_ad_off`, which failed on 2 of 66 such
+requests before the change). The last `.ci/run` passed
+`top-default-merged_ad_write_denied` and `top-small-merged_ad_write_denied`,
+which show that merged waiters of a walk
 whose VS-stage A/D write the G stage denies are answered in the
 architecture's order.
 
@@ -505,20 +490,6 @@ Weaknesses found while testing:
   VS-stage update and that the G stage denies, when the answer came from an
   L2 hit or from a walk that did not check the write (interface
   specification, A and D updates).
-- When the hardware A/D enable is switched off while a walk whose VS-stage
-  A/D write the G stage denies is in flight, a request that joins the walk
-  after the write and needs the update receives the walk's implicit
-  guest-page fault where the new setting gives a page fault
-  (`merged_ad_denied_hw_ad_off`, failing tests above). The specification
-  applies the enable of the lookup cycle to the hit channel and the enable
-  of the drain cycle to the completion, and lets a walk in progress use
-  either value. The enable at the walk's start therefore never decides the
-  answer of a request accepted after the write. A request already
-  outstanding at the write may be answered with either value, and the
-  scoreboard accepts both. The answer is always a fault of the right
-  request, never a translation. The window is a few cycles wide: of the 25
-  write times that the test sweeps against the release of the walk's leaf
-  read, only one gave a wrong answer on the small build.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
