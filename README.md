@@ -552,13 +552,17 @@ Weaknesses found while testing:
 - The Spike replay sends one touch at a time from one core, with one ASID
   and one VMID per program and no access-fault case.
 - Top-level tests seed the design's random initial state with the test's own
-  seed, and CI runs that seed alone. `make top-seeds` runs every listed test
-  on other seeds, outside CI. On the default build with seeds 1001, 1002 and
-  1003, 177 of the 183 runs passed, and the six that failed were
-  `measure_l2_hit_slow` and `l1_store_stream_one_copy`, both since fixed.
-  Those seeds ran on the RTL before the L1 fill, memory-port and
-  merged-waiter changes and have not been run again, and the small and odd
-  builds were not run on other seeds.
+  seed, and CI runs that seed alone. `make top-seeds` runs the listed tests
+  on other seeds, outside CI. Each seed in `SEEDS` replaces the listed seed
+  of every check in `SEED_RUNS` (by default every listed run), and the runs
+  keep their own logs. With the L1 fill, memory-port and merged-waiter
+  changes in, every run passed: 186 of 186 on the default build with seeds
+  2001, 2002 and 2003, 26 of 26 on the odd build with seeds 2004 and 2005,
+  and 86 of 86 on the small build with seeds 2006 and 2007. An earlier run
+  on the default build with seeds 1001, 1002 and 1003, on the RTL before
+  those changes, passed 177 of 183, and its failures in
+  `measure_l2_hit_slow` and `l1_store_stream_one_copy` have since been
+  fixed. Seeds 1001 to 1003 have not been run on the present RTL.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
