@@ -484,9 +484,9 @@ Weaknesses found while testing:
   specification, A and D updates).
 - `unit-l1` does not reach a waiter of a denied VS-stage A/D write that
   drains with hardware updates off, because its model gives such walk
-  results only while the enable is set and the drain follows within
-  cycles. A copy of the L1 without the drain-cycle enable check passes
-  `unit-l1`, and only the top-level `merged_ad_denied_hw_ad_off` fails it.
+  results only while the enable is set and the drain follows the result
+  within a cycle or two. A copy of the L1 without the drain-cycle enable
+  check passes `unit-l1`, and only the top-level `merged_ad_denied_hw_ad_off` fails it.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
