@@ -548,16 +548,34 @@ Weaknesses found while testing:
   seed, and CI runs that seed alone. `make top-seeds` runs the listed tests
   on other seeds, outside CI. Each seed in `SEEDS` replaces the listed seed
   of every check in `SEED_RUNS` (by default every listed run), and the runs
-  keep their own logs. With the L1 fill, memory-port and merged-waiter
-  changes in, every run passed: 186 of 186 on the default build with seeds
-  2001, 2002 and 2003, 26 of 26 on the odd build with seeds 2004 and 2005,
-  86 of 86 on the small build with seeds 2006 and 2007, and 129 of 129 on
-  the small build with seeds 2001, 2002 and 2003. These runs came before
-  `merged_ad_denied_hw_ad_off` and the L1 drain change it led to. An
-  earlier run on the default build with seeds 1001, 1002 and 1003, on the
-  RTL before those changes, passed 177 of 183, and its failures in
-  `measure_l2_hit_slow` and `l1_store_stream_one_copy` have since been
-  fixed. Seeds 1001 to 1003 have not been run on the present RTL.
+  keep their own logs. On the present RTL, with the L1 drain change in, all
+  44 small-build runs passed on seeds 3001, 3002 and 3003 (132 of 132), and
+  `merged_ad_denied_hw_ad_off` and `merged_ad_write_denied` passed on the
+  small build with seeds 3004 to 3013 (20 of 20). The reach counts that
+  these two tests print were the same on all 13 seeds, as given in the
+  following bullet. The default and odd builds have not been run on other
+  seeds since the drain change. Before it every run passed: 186 of 186 on
+  the default build with seeds 2001, 2002 and 2003, 26 of 26 on the odd
+  build with seeds 2004 and 2005, 86 of 86 on the small build with seeds
+  2006 and 2007, and 129 of 129 on the small build with seeds 2001, 2002
+  and 2003. An earlier run on the default build with seeds 1001, 1002 and
+  1003, on the RTL before those changes, passed 177 of 183, and its
+  failures in `measure_l2_hit_slow` and `l1_store_stream_one_copy` have
+  since been fixed. Seeds 1001 to 1003 have not been run on the present RTL.
+- `merged_ad_denied_hw_ad_off` reaches the case that the drain change fixed
+  (a walk that read its VS leaf before the `HW_AD_EN` write, joined after
+  the write by a request that needs the update) in only 2 of its 50 rounds,
+  on every seed tried (small build, 503 and 3001 to 3013). On each seed
+  88 requests joined a walk after the write, 66 of which expect the page
+  fault, and none was answered wrong. The reach does not move with the
+  seed, because the test fixes the cycles of the held read's release and of
+  the write. A per-round print, added for seeds 503, 3001 and 3007 and not
+  kept, showed that only write offset 10 of 0 to 24 reaches it, for both
+  leaf kinds. At offsets 11 to 24 the first request is answered before the
+  write completes, so 28 of the 50 rounds have no joiner at all.
+  `merged_ad_write_denied` gave 128 cases and 768 requests (224 implicit
+  guest-page faults, 448 page faults, 96 final translations, 216 walks of
+  the VS leaf) with no wrong answer on every seed as well.
 - The crossbar's grouped arbiter was checked equal to the flat round robin
   by a Yosys SAT induction at 32, 20 and 8 L1s that is not part of the
   repository; `unit-xbar` checks its grants against a round-robin model.
