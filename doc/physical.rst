@@ -113,27 +113,29 @@ endpoints with negative hold slack before repair, the worst at -59 ps, where
 the ideal reference had left 4,148 endpoints and -267 ps.
 
 The trees of the runs in section 4 are given below, measured with
-``report_clock_latency`` over every register clock pin (rising edge). The
-register block was read from the routed result of its first run with the
-extracted parasitics, and the ring from its global-route result with the
-placement estimate, because its run did not finish routing. The reference
-columns give the early arrival at the reference flop, which every hold check
-uses, and the late arrival, which every setup check uses.
+``report_clock_latency`` over every register clock pin (rising edge). They
+were read from the routed result with the extracted parasitics, except for
+the first ring run, which was read from its global-route result with the
+placement estimate because it did not finish routing. The reference columns
+give the early arrival at the reference flop, which every hold check uses,
+and the late arrival, which every setup check uses.
 
-====  ======  ========  ========  ====  ===============  ==============  ==============
-Unit  Corner  Min (ps)  Max (ps)  Skew  Reference early  Reference late  Target
-====  ======  ========  ========  ====  ===============  ==============  ==============
-regs  WC      125.8     148.0     22.3  129.3            141.7           ``pnr-regs``
-regs  BC      69.4      85.9      16.4  73.6             80.0            ``pnr-regs``
-ring  WC      284.4     351.7     67.3  297.6            318.1           ``pnr-ring``
-ring  BC      189.8     250.4     60.7  202.2            216.7           ``pnr-ring``
-====  ======  ========  ========  ====  ===============  ==============  ==============
+====  ===  ======  ========  ========  ====  ===============  ==============  ==============
+Unit  Run  Corner  Min (ps)  Max (ps)  Skew  Reference early  Reference late  Target
+====  ===  ======  ========  ========  ====  ===============  ==============  ==============
+regs  1    WC      125.8     148.0     22.3  129.3            141.7           ``pnr-regs``
+regs  1    BC      69.4      85.9      16.4  73.6             80.0            ``pnr-regs``
+ring  1    WC      284.4     351.7     67.3  297.6            318.1           ``pnr-ring``
+ring  1    BC      189.8     250.4     60.7  202.2            216.7           ``pnr-ring``
+ring  2    WC      119.2     144.4     25.2  123.2            134.0           ``pnr-ring``
+ring  2    BC      66.8      86.5      19.7  70.2             76.5            ``pnr-ring``
+====  ===  ======  ========  ========  ====  ===============  ==============  ==============
 
-In both units every flop lies within the allowance of the reference flop
-(``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring). The
-widest gap is 54.1 ps, between the early reference arrival and the latest
-flop of the ring at WC, which an output hold check must cover. There are no
-other timing exceptions.
+In every run listed, every flop lies within the allowance of the reference
+flop (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring).
+The widest gap is 54.1 ps, between the early reference arrival and the
+latest flop of the first ring run at WC, which an output hold check must
+cover. There are no other timing exceptions.
 
 Layout units
 ============
@@ -147,13 +149,20 @@ counts are from ``make synth-<unit>``.
 Unit   Top module              Build parameters               Full size  Floorplan         Size laid out
 =====  ======================  =============================  =========  ================  =============================================================
 regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
-ring   ``sst_shootdown_ring``  16 cores, 4 slices             18,018     18 % utilization  full size, die sized for its 4,506 signal pins
+ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
 axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
 xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,466 signal pins
 l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
 pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
 slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
+
+The ring is the one unit under 40,000 cells that is laid out at a reduced
+size. Its full-size run reached 9.3 GB a quarter into the first pass of
+detailed routing (section 4), so it is laid out at the small build's size,
+with six nodes in three stages and 1,241 signal pins. Its die gives the pin
+placer 2,436 positions, so the pins fill about half of them, where the
+full-size die filled 87 %.
 
 Every die is square, with a 2 um margin (4 um for the slice) from the core
 to the die edge. The pin placer puts about ten pins on each micron of edge
@@ -168,8 +177,10 @@ instances differ only in their identification parameter (``L1_ID``,
 
 A reduced build leaves out the paths that grow with the core and slice
 counts: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
-over four slices and the L1's four slice ports. At full size these paths are
-timed before placement only, by ``make synth-<unit>``.
+over four slices, the L1's four slice ports, and the ring's arrival order
+over 16 issuers and its 11 stages. At full size these paths are timed
+before placement only, by ``make synth-<unit>``. The full-size ring was
+also timed after global routing (section 4).
 
 Pass criteria
 =============
@@ -203,8 +214,9 @@ Results
 Every figure below was printed by the named make target on the RTL of this
 repository, with the constraints of section 1.1. Cells exclude fillers, tap
 cells and decaps, and the area and utilization include every placed cell.
-The flow ran with three threads on a shared machine, and its time is the sum
-of the flow's own step times. The layout results are given below.
+The flow ran on a shared machine, with three threads up to the first
+memory port run and two threads from the second ring run on, and its time
+is the sum of the flow's own step times. The layout results are given below.
 
 ====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 Unit  Run  Cells   Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
@@ -212,6 +224,7 @@ Unit  Run  Cells   Area (um2)  Core util.  Die (um)     Unrouted nets  DRC viola
 regs  1    9,049   1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
 regs  2    9,359   1,304.4     45.0 %      58.0 x 58.0  0              0               2,730 s    3.7 GB       ``pnr-regs``
 axi   1    12,069  1,766.2     44.1 %      67.5 x 67.5  0              0               5,179 s    4.6 GB       ``pnr-axi``
+ring  2    6,668   837.5       26.9 %      60.0 x 60.0  0              0               3,673 s    3.1 GB       ``pnr-ring``
 ====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
 The worst slack of each check and the setup and hold TNS, in ps, are given
@@ -226,6 +239,8 @@ regs  2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-r
 regs  2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
 axi   1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
 axi   1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
+ring  2    WC      423.2  0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
+ring  2    BC      564.7  0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
 ====  ===  ======  =====  =========  =====  ========  ========  =======  ============
 
 The first register block run failed on hold at BC. After CTS, 459 endpoints
@@ -259,16 +274,15 @@ was stopped after clock tree synthesis, so the memory port has no passing
 layout yet. Both runs took the RTL before the port gained its same-cycle
 mark input (``pool_axi_mark``).
 
-The shootdown ring did not finish (``pnr-ring``). With the new constraints it
-passed clock tree synthesis and global routing. After CTS, 421 endpoints
-missed hold by up to 62.1 ps, and 1,090 hold buffers met them. Detailed
-routing was
-stopped by hand after 51 minutes at about a quarter of its first pass,
-because its memory had reached 9.3 GB and grew by about 3 GB with each
-tenth of the pass, more than the shared machine could hold. The figures of
-its global-route result, timed by hand with the placement estimate, are
-given below. They are not a sign-off result, because the ring has no routed
-layout.
+The first shootdown ring run, at full size, did not finish (``pnr-ring``).
+With the new constraints it passed clock tree synthesis and global routing.
+After CTS, 421 endpoints missed hold by up to 62.1 ps, and 1,090 hold
+buffers met them. Detailed routing was stopped by hand after 51 minutes at
+about a quarter of its first pass, because its memory had reached 9.3 GB and
+grew by about 3 GB with each tenth of the pass, more than the shared machine
+could hold. The figures of its global-route result, timed by hand with the
+placement estimate, are given below. They are not a sign-off result, because
+the full-size ring has no routed layout.
 
 ====  ======  =============  ========  ========  =======  =======  ============
 Unit  Cells   Die (um)       Setup WC  Setup BC  Hold WC  Hold BC  Target
@@ -276,9 +290,16 @@ Unit  Cells   Die (um)       Setup WC  Setup BC  Hold WC  Hold BC  Target
 ring  26,372  127.0 x 127.0  285.1     485.3     32.4     0.0      ``pnr-ring``
 ====  ======  =============  ========  ========  =======  =======  ============
 
-No endpoint of the ring had negative slack at that stage. The crossbar, L1,
-walker pool and slice have not been laid out, because the time went to the
-runs above.
+No endpoint of the ring had negative slack at that stage. The second ring
+run lays out the small build (4 cores, 1 slice) on a 60 x 60 um die, for
+the reason given in section 2, and passes every criterion. After CTS, 677
+endpoints missed hold by up to 59.0 ps, and 581 hold buffers met them. The
+global-route repair added 10 more on 17 endpoints. Detailed routing took
+46 minutes and seven passes, from 1,374 violations after the first to none,
+with a peak of 3.1 GB.
+
+The crossbar, L1, walker pool and slice have not been laid out, because the
+time went to the runs above.
 
 Notes
 =====

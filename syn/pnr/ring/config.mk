@@ -1,21 +1,22 @@
 # =============================================================================
-# config.mk : shootdown ring layout, full size
+# config.mk : shootdown ring layout at 4 cores and 1 slice
 # =============================================================================
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
+# At 16 cores and 4 slices the detailed router outgrew the shared machine
+# (9.3 GB a quarter into its first pass), so the ring is laid out at the small
+# build's size, six nodes in three stages.
 export DESIGN_NAME        = sst_shootdown_ring
 export DESIGN_NICKNAME    = ring
-export VERILOG_TOP_PARAMS = N_CORES 16 N_SLICES 4
+export VERILOG_TOP_PARAMS = N_CORES 4 N_SLICES 1
 export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
 
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# The ring has 4,506 signal pins (a message bus to every L1 pair, slice and
-# the pool), so the die is sized for its edge rather than its cells. At 30 %
-# the pin placer finds 4,072 positions two tracks apart, and 18 % gives about
-# 5,200.
-export CORE_UTILIZATION   = 18
-export CORE_ASPECT_RATIO  = 1
-export CORE_MARGIN        = 2
+# The ring has 1,241 signal pins at this size, a message bus to every node.
+# The die is set by its edge, and the pins fill about half of the 2,436
+# positions that the pin placer finds two tracks apart.
+export DIE_AREA           = 0 0 60 60
+export CORE_AREA          = 2 2 58 58

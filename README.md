@@ -374,12 +374,14 @@ of `syn/sst.sdc`, and its reset release is timed for recovery and removal.
 A unit laid out alone measures its port delays from the clock arrival at
 one of its own flops, with a 75 ps skew allowance on every delay, so that
 port hold is timed against the unit's own clock tree at each corner.
-The configs take regs, ring and axi at full size, the crossbar (4 cores, 1
-slice), the L1 (one slice port) and the walker pool (1 slice, 2 walkers) at
-reduced sizes, and the slice whole. A unit passes when every net is routed,
-the router reports no DRC violation, setup, hold, recovery and removal have
-no negative slack at both corners, and every port has a minimum and a
-maximum delay. Slacks are in ps.
+The configs take regs and axi at full size, the ring and the crossbar (4
+cores, 1 slice), the L1 (one slice port) and the walker pool (1 slice, 2
+walkers) at reduced sizes, and the slice whole. The ring is under 40,000
+cells but is laid out at the small build's size, because its full-size
+detailed routing outgrew the shared machine. A unit passes when every net
+is routed, the router reports no DRC violation, setup, hold, recovery and
+removal have no negative slack at both corners, and every port has a
+minimum and a maximum delay. Slacks are in ps.
 
 | Unit | Run | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
@@ -387,13 +389,16 @@ maximum delay. Slacks are in ps.
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
+| ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, was stopped after
 clock tree synthesis and has no result. Both memory-port runs took the RTL
-before the port gained its same-cycle mark input (`pool_axi_mark`). The ring's cell count is from its global-route
-result. The crossbar, L1, walker pool and slice have not been laid out.
+before the port gained its same-cycle mark input (`pool_axi_mark`). The
+first ring run was at full size, and its cell count is from its
+global-route result. The crossbar, L1, walker pool and slice have not been
+laid out.
 
 ## Known issues
 
@@ -418,15 +423,17 @@ Requirement conflicts and misses:
   port's first layout misses it on `m_axi_awaddr` by 5.4 ps at the fast
   corner with the allowance (`pnr-axi`), and its second run was stopped
   before routing.
-- Layout: only the register block passes `make pnr-regs`, in its second
-  run with a 10 ps hold repair margin. Its first run missed hold at the fast
-  corner by up to 3.6 ps on 88 endpoints after routing. The memory port's
-  first run, without the margin, misses hold at the fast corner by up to
-  8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run was
-  stopped before routing. The ring passes CTS and global routing with no negative slack,
-  but its detailed routing was stopped at 9.3 GB, about a quarter into its
-  first pass, as its memory outgrew the machine. The crossbar, L1, walker
-  pool and slice have not been laid out.
+- Layout: the register block passes `make pnr-regs` in its second run, with
+  a 10 ps hold repair margin. Its first run missed hold at the fast corner
+  by up to 3.6 ps on 88 endpoints after routing. The memory port's first
+  run, without the margin, misses hold at the fast corner by up to 8.7 ps
+  on 82 endpoints (AR, AW and W outputs), and its second run was stopped
+  before routing. The ring passes at the small build's size (4 cores, 1
+  slice, `pnr-ring`, second run). At full size it passed CTS and global
+  routing with no negative slack, but its detailed routing was stopped at
+  9.3 GB, about a quarter into its first pass, as its memory outgrew the
+  machine, so the full-size ring has no routed layout. The crossbar, L1,
+  walker pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
