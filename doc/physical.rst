@@ -151,7 +151,7 @@ Unit   Top module              Build parameters               Full size  Floorpl
 regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
 ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
 axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
-xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,466 signal pins
+xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,499 signal pins
 l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
 pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
 slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
@@ -298,8 +298,40 @@ global-route repair added 10 more on 17 endpoints. Detailed routing took
 46 minutes and seven passes, from 1,374 violations after the first to none,
 with a peak of 3.1 GB.
 
-The crossbar, L1, walker pool and slice have not been laid out, because the
-time went to the runs above.
+The first crossbar run did not finish (``pnr-xbar``). Its small build
+synthesized to 15,498 cells, which take 5 % of the 200 x 200 um core, and
+its 7,499 signal pins fill 91 % of the 8,272 pin positions. After CTS,
+2,745 endpoints missed hold by up to 60.7 ps, the worst on an
+``xbar_l1_land`` output, and 605 hold buffers met them. The global-route
+repair added 25 more on 35 endpoints. Global routing found no overflow on
+any layer. Detailed routing reached 7.3 GB at a tenth of its first pass,
+after 4.7 minutes, and was stopped at 10.9 GB before the second tenth. The
+flow's own report of the global-route result gives the figures below, with
+the placement estimate. They are not a sign-off result.
+
+====  ======  ==========  =============  =========  =========  =========  ============
+Unit  Cells   Area (um2)  Die (um)       Setup WC   Setup TNS  Hold BC    Target
+====  ======  ==========  =============  =========  =========  =========  ============
+xbar  15,498  1,889       200.0 x 200.0  -3.3       -23.1      6.3        ``pnr-xbar``
+====  ======  ==========  =============  =========  =========  =========  ============
+
+The cell count is that of synthesis, before the buffers of placement and
+repair. The worst setup path runs from ``slice_xbar_lookup[173]`` through
+the landing select, whose AND gate drives 47 loads, to
+``xbar_l1_land[1133]``. As an input-to-output path it gets 725 ps between
+the two port budgets, and two of its stages are hold buffers that the
+repair placed at its ends for the minimum delays.
+
+The detailed router's memory grew with the die in every run. The ring at
+60 x 60 um peaked at 3.1 GB, while the full-size ring at 127 x 127 um had
+reached 9.3 GB a quarter into its first pass and the crossbar at
+200 x 200 um 10.9 GB before a fifth, although neither was congested. A
+second crossbar run would therefore take a smaller die, which has too few
+pin positions on M4 and M5 two tracks apart, so its pins would go on more
+layers or closer together (``IO_PLACER_H``, ``IO_PLACER_V`` and
+``PLACE_PINS_ARGS`` of the stock flow). It has not been tried.
+
+The L1, walker pool and slice have not been laid out.
 
 Notes
 =====

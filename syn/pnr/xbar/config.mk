@@ -14,7 +14,7 @@ export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# The crossbar has 7,466 signal pins at this size, a request and two response
+# The crossbar has 7,499 signal pins at this size, a request and two response
 # lanes for every L1, so the die is set by its edge. The pin placer puts
 # about 10 pins on each micron of edge two tracks apart.
 export DIE_AREA           = 0 0 200 200

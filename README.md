@@ -390,6 +390,7 @@ minimum and a maximum delay. Slacks are in ps.
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
 | ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
+| xbar | 1 | 15498 | - | - | - | - | - | - | not finished, stopped in detailed routing at 10.9 GB, -3.3 ps WC setup after global routing | `pnr-xbar` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
@@ -397,8 +398,8 @@ margin was set, and its second run, with the margin, was stopped after
 clock tree synthesis and has no result. Both memory-port runs took the RTL
 before the port gained its same-cycle mark input (`pool_axi_mark`). The
 first ring run was at full size, and its cell count is from its
-global-route result. The crossbar, L1, walker pool and slice have not been
-laid out.
+global-route result. The crossbar's cell count is that of synthesis. The
+L1, walker pool and slice have not been laid out.
 
 ## Known issues
 
@@ -432,8 +433,12 @@ Requirement conflicts and misses:
   slice, `pnr-ring`, second run). At full size it passed CTS and global
   routing with no negative slack, but its detailed routing was stopped at
   9.3 GB, about a quarter into its first pass, as its memory outgrew the
-  machine, so the full-size ring has no routed layout. The crossbar, L1,
-  walker pool and slice have not been laid out.
+  machine, so the full-size ring has no routed layout. The crossbar's first
+  run (`pnr-xbar`, small build on a 200 x 200 um die) was stopped the same
+  way at 10.9 GB, before a fifth of its first detailed-routing pass, and
+  its global-route result misses setup at the slow corner by 3.3 ps on an
+  input-to-output path into `xbar_l1_land`. The L1, walker pool and slice
+  have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
