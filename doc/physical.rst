@@ -214,9 +214,10 @@ Results
 Every figure below was printed by the named make target on the RTL of this
 repository, with the constraints of section 1.1. Cells exclude fillers, tap
 cells and decaps, and the area and utilization include every placed cell.
-The flow ran on a shared machine, with three threads up to the first
-memory port run and two threads from the second ring run on, and its time
-is the sum of the flow's own step times. The layout results are given below.
+The flow ran on a shared machine, with three threads in the first runs of
+the register block, memory port and ring and the second register block run,
+and two threads in the other runs. Its time is the sum of the flow's own
+step times. The layout results are given below.
 
 ====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 Unit  Run  Cells   Area (um2)  Core util.  Die (um)     Unrouted nets  DRC violations  Flow time  Peak memory  Target
