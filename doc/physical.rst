@@ -129,10 +129,13 @@ ring  1    WC      284.4     351.7     67.3  297.6            318.1           ``
 ring  1    BC      189.8     250.4     60.7  202.2            216.7           ``pnr-ring``
 ring  2    WC      119.2     144.4     25.2  123.2            134.0           ``pnr-ring``
 ring  2    BC      66.8      86.5      19.7  70.2             76.5            ``pnr-ring``
+axi   3    WC      147.2     174.4     27.3  149.3            160.8           ``pnr-axi``
+axi   3    BC      82.4      99.3      16.8  84.6             89.2            ``pnr-axi``
 ====  ===  ======  ========  ========  ====  ===============  ==============  ==============
 
 In every run listed, every flop lies within the allowance of the reference
-flop (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring).
+flop (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring
+and ``axi_pool_rd[0]`` in the memory port).
 The widest gap is 54.1 ps, between the early reference arrival and the
 latest flop of the first ring run at WC, which an output hold check must
 cover. There are no other timing exceptions.
@@ -150,11 +153,11 @@ Unit   Top module              Build parameters               Full size  Floorpl
 =====  ======================  =============================  =========  ================  =============================================================
 regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
 ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
-axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
+axi    ``sst_axi_port``        8 walkers                      9,367      40 % utilization  full size
 xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,499 signal pins
-l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
-pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
-slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
+l1     ``sst_l1_tlb``          1 slice port                   71,107     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
+pool   ``sst_walker_pool``     1 slice, 2 walkers             187,791    40 % utilization  small build, walk caches at full size
+slice  ``sst_l2_slice``        slice 0 (no size parameter)    285,207    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
 
 The ring is the one unit under 40,000 cells that is laid out at a reduced
@@ -225,6 +228,7 @@ Unit  Run  Cells   Area (um2)  Core util.  Die (um)     Unrouted nets  DRC viola
 regs  1    9,049   1,281.8     44.3 %      58.0 x 58.0  0              0               7,729 s    3.6 GB       ``pnr-regs``
 regs  2    9,359   1,304.4     45.0 %      58.0 x 58.0  0              0               2,730 s    3.7 GB       ``pnr-regs``
 axi   1    12,069  1,766.2     44.1 %      67.5 x 67.5  0              0               5,179 s    4.6 GB       ``pnr-axi``
+axi   3    12,371  1,769.6     44.9 %      67.0 x 67.0  0              0               6,944 s    4.3 GB       ``pnr-axi``
 ring  2    6,668   837.5       26.9 %      60.0 x 60.0  0              0               3,673 s    3.1 GB       ``pnr-ring``
 ====  ===  ======  ==========  ==========  ===========  =============  ==============  =========  ===========  ============
 
@@ -240,6 +244,8 @@ regs  2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-r
 regs  2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
 axi   1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
 axi   1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
+axi   3    WC      329.1  0.0        59.0   0.0       1,420.8   82.1     ``pnr-axi``
+axi   3    BC      543.8  0.0        3.2    0.0       1,564.0   10.7     ``pnr-axi``
 ring  2    WC      423.2  0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
 ring  2    BC      564.7  0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
 ====  ===  ======  =====  =========  =====  ========  ========  =======  ============
@@ -271,9 +277,20 @@ were short by up to 8.7 ps. Nearly all are AR, AW and W outputs, the worst
 hold margin by 2.8 ps before placement (``synth-axi``), misses the margin
 with the 75 ps allowance by 5.4 ps at BC and meets it by 134.3 ps at WC. A
 second run with the 10 ps margin, resumed from the first run's placement,
-was stopped after clock tree synthesis, so the memory port has no passing
-layout yet. Both runs took the RTL before the port gained its same-cycle
-mark input (``pool_axi_mark``).
+was stopped after clock tree synthesis. Both runs took the RTL before the
+port gained its same-cycle mark input (``pool_axi_mark``).
+
+The third memory port run starts from synthesis of the present RTL, with the
+10 ps margin, and passes every criterion. After CTS, 1,025 endpoints missed
+hold by up to 59.1 ps, the worst ``m_axi_awaddr[7]``, and 1,417 hold buffers
+met them. The global-route repair added 4 more on 5 endpoints. After
+routing, the worst hold slack is 3.2 ps at BC on ``m_axi_araddr[3]``.
+``m_axi_awaddr`` meets the receiver's 2 % hold margin, with the 75 ps
+allowance on top, by 5.5 ps at BC and 152.1 ps at WC (``report_checks`` run
+by hand). The worst setup path at WC starts at the mark input
+(``pool_axi_mark[7]`` to ``axi_pool_wr_held[4]``, 329.1 ps). Pin access took
+23 of the 27 minutes of the global-route step, and detailed routing took 74
+minutes and seven passes, from 2,920 violations after the first to none.
 
 The first shootdown ring run, at full size, did not finish (``pnr-ring``).
 With the new constraints it passed clock tree synthesis and global routing.

@@ -388,6 +388,7 @@ minimum and a maximum delay. Slacks are in ps.
 | regs | 1 | 9049 | 1281.8 | 469.4 | 38.3 | 583.3 | -3.6 | 0 | failed, hold at BC on 88 endpoints | `pnr-regs` |
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
+| axi | 3 | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
 | ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
 | xbar | 1 | 15498 | - | - | - | - | - | - | not finished, stopped in detailed routing at 10.9 GB, -3.3 ps WC setup after global routing | `pnr-xbar` |
@@ -395,8 +396,9 @@ minimum and a maximum delay. Slacks are in ps.
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, was stopped after
-clock tree synthesis and has no result. Both memory-port runs took the RTL
-before the port gained its same-cycle mark input (`pool_axi_mark`). The
+clock tree synthesis and has no result. Both took the RTL before the port
+gained its same-cycle mark input (`pool_axi_mark`). The third run, on the
+present RTL with the margin, passes. The
 first ring run was at full size, and its cell count is from its
 global-route result. The crossbar's cell count is that of synthesis. The
 L1, walker pool and slice have not been laid out.
@@ -420,25 +422,22 @@ Requirement conflicts and misses:
   APB receiver asks by 1.3 ps at the fast corner (`synth-regs`), and the AW
   and W outputs (`m_axi_awaddr` the worst) miss it by 2.8 ps (`synth-axi`).
   The register block's layout meets it, with the 75 ps skew allowance on
-  top, by 18.5 ps at the fast corner (`pnr-regs`, second run). The memory
-  port's first layout misses it on `m_axi_awaddr` by 5.4 ps at the fast
-  corner with the allowance (`pnr-axi`), and its second run was stopped
-  before routing.
+  top, by 18.5 ps at the fast corner (`pnr-regs`, second run), and the
+  memory port's layout on `m_axi_awaddr` by 5.5 ps (`pnr-axi`, third run).
 - Layout: the register block passes `make pnr-regs` in its second run, with
-  a 10 ps hold repair margin. Its first run missed hold at the fast corner
-  by up to 3.6 ps on 88 endpoints after routing. The memory port's first
-  run, without the margin, misses hold at the fast corner by up to 8.7 ps
-  on 82 endpoints (AR, AW and W outputs), and its second run was stopped
-  before routing. The ring passes at the small build's size (4 cores, 1
-  slice, `pnr-ring`, second run). At full size it passed CTS and global
-  routing with no negative slack, but its detailed routing was stopped at
-  9.3 GB, about a quarter into its first pass, as its memory outgrew the
-  machine, so the full-size ring has no routed layout. The crossbar's first
-  run (`pnr-xbar`, small build on a 200 x 200 um die) was stopped the same
-  way at 10.9 GB, before a fifth of its first detailed-routing pass, and
-  its global-route result misses setup at the slow corner by 3.3 ps on an
-  input-to-output path into `xbar_l1_land`. The L1, walker pool and slice
-  have not been laid out.
+  a 10 ps hold repair margin, and the memory port passes `make pnr-axi` in
+  its third run with the same margin (3.2 ps worst hold at the fast corner).
+  Without the margin, both missed hold at the fast corner after routing, by
+  up to 3.6 ps and 8.7 ps. The ring passes at the small build's size (4
+  cores, 1 slice, `pnr-ring`, second run). At full size it passed CTS and
+  global routing with no negative slack, but its detailed routing was
+  stopped at 9.3 GB, about a quarter into its first pass, as its memory
+  outgrew the machine, so the full-size ring has no routed layout. The
+  crossbar's first run (`pnr-xbar`, small build on a 200 x 200 um die) was
+  stopped the same way at 10.9 GB, before a fifth of its first
+  detailed-routing pass, and its global-route result misses setup at the
+  slow corner by 3.3 ps on an input-to-output path into `xbar_l1_land`. The
+  L1, walker pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
