@@ -340,14 +340,24 @@ the landing select, whose AND gate drives 47 loads, to
 the two port budgets, and two of its stages are hold buffers that the
 repair placed at its ends for the minimum delays.
 
-The detailed router's memory grew with the die in every run. The ring at
-60 x 60 um peaked at 3.1 GB, while the full-size ring at 127 x 127 um had
-reached 9.3 GB a quarter into its first pass and the crossbar at
-200 x 200 um 10.9 GB before a fifth, although neither was congested. A
-second crossbar run would therefore take a smaller die, which has too few
-pin positions on M4 and M5 two tracks apart, so its pins would go on more
-layers or closer together (``IO_PLACER_H``, ``IO_PLACER_V`` and
-``PLACE_PINS_ARGS`` of the stock flow). It has not been tried.
+The detailed router's memory in each run is given below, with the die and
+the share of pin positions that the signal pins take. The two runs that
+outgrew the machine have both the largest dies and the densest pin edges,
+so these runs do not tell which of the two drives the growth.
+
+====  ===  ===========  ===========  ==============  =====================================  ============
+Unit  Run  Die (um)     Signal pins  Positions used  Detailed-route memory                  Target
+====  ===  ===========  ===========  ==============  =====================================  ============
+ring  2    60 x 60      1,241        51 %            3.1 GB peak                            ``pnr-ring``
+axi   3    67 x 67      569          21 %            4.3 GB peak                            ``pnr-axi``
+ring  1    127 x 127    4,506        87 %            9.3 GB a quarter into the first pass   ``pnr-ring``
+xbar  1    200 x 200    7,499        91 %            10.9 GB before a fifth of it           ``pnr-xbar``
+====  ===  ===========  ===========  ==============  =====================================  ============
+
+A second crossbar run on a smaller die would have too few pin positions on
+M4 and M5 two tracks apart, so its pins would go on more layers or closer
+together (``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS`` of the
+stock flow). It has not been tried.
 
 The L1, walker pool and slice have not been laid out.
 
