@@ -135,10 +135,10 @@ axi   3    BC      82.4      99.3      16.8  84.6             89.2            ``
 
 In every run listed, every flop lies within the allowance of the reference
 flop (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring
-and ``axi_pool_rd[0]`` in the memory port).
-The widest gap is 54.1 ps, between the early reference arrival and the
-latest flop of the first ring run at WC, which an output hold check must
-cover. There are no other timing exceptions.
+and ``axi_pool_rd[0]`` in the memory port). The widest gap is 54.1 ps,
+between the early reference arrival and the latest flop of the first ring
+run at WC, which an output hold check must cover. There are no other timing
+exceptions.
 
 Layout units
 ============
@@ -317,7 +317,7 @@ global-route repair added 10 more on 17 endpoints. Detailed routing took
 with a peak of 3.1 GB.
 
 The first crossbar run did not finish (``pnr-xbar``). Its small build
-synthesized to 15,498 cells, which take 5 % of the 200 x 200 um core, and
+synthesized to 15,498 cells, which fill 4 % of the 196 x 196 um core, and
 its 7,499 signal pins fill 91 % of the 8,272 pin positions. After CTS,
 2,745 endpoints missed hold by up to 60.7 ps, the worst on an
 ``xbar_l1_land`` output, and 605 hold buffers met them. The global-route
@@ -333,11 +333,11 @@ Unit  Cells   Area (um2)  Die (um)       Setup WC   Setup TNS  Hold BC    Target
 xbar  15,498  1,889       200.0 x 200.0  -3.3       -23.1      6.3        ``pnr-xbar``
 ====  ======  ==========  =============  =========  =========  =========  ============
 
-The cell count is that of synthesis, before the buffers of placement and
-repair. The worst setup path runs from ``slice_xbar_lookup[173]`` through
+The cell count is that of synthesis, and the area that of the global-route
+result. The worst setup path runs from ``slice_xbar_lookup[173]`` through
 the landing select, whose AND gate drives 47 loads, to
 ``xbar_l1_land[1133]``. As an input-to-output path it gets 725 ps between
-the two port budgets, and two of its stages are hold buffers that the
+the two port budgets, and three of its stages are hold buffers that the
 repair placed at its ends for the minimum delays.
 
 The detailed router's memory in each run is given below, with the die and
