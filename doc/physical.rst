@@ -354,6 +354,12 @@ ring  1    127 x 127    4,506        87 %            9.3 GB a quarter into the f
 xbar  1    200 x 200    7,499        91 %            10.9 GB before a fifth of it           ``pnr-xbar``
 ====  ===  ===========  ===========  ==============  =====================================  ============
 
+The thread count does not set it. The crossbar's detailed routing was
+started again by hand from the same global-route result with one thread
+(the flow's ``do-5_2_route`` target) and reached 7.1 GB at a tenth of its
+first pass, after 11.7 minutes, against 7.3 GB after 4.7 minutes with two
+threads. It was stopped there.
+
 A second crossbar run on a smaller die would have too few pin positions on
 M4 and M5 two tracks apart, so its pins would go on more layers or closer
 together (``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS`` of the
