@@ -436,8 +436,12 @@ Requirement conflicts and misses:
   crossbar's first run (`pnr-xbar`, small build on a 200 x 200 um die) was
   stopped the same way at 10.9 GB, before a fifth of its first
   detailed-routing pass, and its global-route result misses setup at the
-  slow corner by 3.3 ps on an input-to-output path into `xbar_l1_land`. The
-  L1, walker pool and slice have not been laid out.
+  slow corner by 3.3 ps on an input-to-output path into `xbar_l1_land`.
+  Detailed routing with one thread instead of two grew to the same memory
+  (7.1 GB at a tenth of the first pass), and a second crossbar run would try
+  a smaller die, with its pins on more layers or closer together
+  (`doc/physical.rst`). The L1, walker pool and slice have not been laid
+  out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
