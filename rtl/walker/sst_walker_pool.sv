@@ -6,8 +6,12 @@ module sst_walker_pool
   import sst_pkg::*;
   import sst_walk_pkg::*;
 #(
-    parameter int unsigned N_SLICES  = 4,
-    parameter int unsigned N_WALKERS = 8
+    parameter int unsigned N_SLICES          = 4,
+    parameter int unsigned N_WALKERS         = 8,
+    // smaller walk caches serve reduced layouts only
+    parameter int unsigned VS_CACHE_ENTRIES  = 64,
+    parameter int unsigned G_CACHE_ENTRIES   = 64,
+    parameter int unsigned PTP_CACHE_ENTRIES = 32
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -307,6 +311,7 @@ module sst_walker_pool
 
   sst_walk_cache #(
       .KIND             ("VS"),
+      .ENTRIES          (VS_CACHE_ENTRIES),
       .REGISTERED_LOOKUP(1'b1)
   ) u_vs_cache (
       .clk                     (clk),
@@ -333,6 +338,7 @@ module sst_walker_pool
 
   sst_walk_cache #(
       .KIND             ("G"),
+      .ENTRIES          (G_CACHE_ENTRIES),
       .REGISTERED_LOOKUP(1'b1)
   ) u_g_cache (
       .clk                     (clk),
@@ -359,6 +365,7 @@ module sst_walker_pool
 
   sst_walk_cache #(
       .KIND             ("PTP"),
+      .ENTRIES          (PTP_CACHE_ENTRIES),
       .REGISTERED_LOOKUP(1'b1)
   ) u_ptp_cache (
       .clk                     (clk),
