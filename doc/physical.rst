@@ -151,7 +151,7 @@ ring   ``sst_shootdown_ring``  16 cores, 4 slices             18,018     18 % ut
 axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
 xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,466 signal pins
 l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
-pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
+pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches of 8, 8 and 4 entries
 slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
 
@@ -161,15 +161,25 @@ to the die edge. The pin placer puts about ten pins on each micron of edge
 edge rather than its cells. The cell counts at the reduced sizes are measured
 by the layout runs.
 
+The walker pool holds 160 fully associative walk-cache entries in flops,
+and they do not shrink with the walker and slice counts. The pool is
+therefore laid out with caches of 8 (VS), 8 (G) and 4 (PTP) entries instead
+of 64, 64 and 32, through its parameters ``VS_CACHE_ENTRIES``,
+``G_CACHE_ENTRIES`` and ``PTP_CACHE_ENTRIES``. These parameters serve the
+layout only. The top never sets them, so every build has the specified
+caches. At this size the flow synthesizes the pool to 39,632 cells
+(``pnr-pool``).
+
 The slice reads the LEF and Liberty views of the ``fakeregfile_*`` macros
 through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The L1 and slice
 instances differ only in their identification parameter (``L1_ID``,
 ``SLICE_ID``), and one of each is laid out.
 
-A reduced build leaves out the paths that grow with the core and slice
-counts: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
-over four slices and the L1's four slice ports. At full size these paths are
-timed before placement only, by ``make synth-<unit>``.
+A reduced build leaves out the paths that grow with the build and cache
+sizes: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
+over four slices, the L1's four slice ports and the compare of a probe or an
+insert against every entry of a full-size walk cache. At full size these
+paths are timed before placement only, by ``make synth-<unit>``.
 
 Pass criteria
 =============

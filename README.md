@@ -375,8 +375,8 @@ A unit laid out alone measures its port delays from the clock arrival at
 one of its own flops, with a 75 ps skew allowance on every delay, so that
 port hold is timed against the unit's own clock tree at each corner.
 The configs take regs, ring and axi at full size, the crossbar (4 cores, 1
-slice), the L1 (one slice port) and the walker pool (1 slice, 2 walkers) at
-reduced sizes, and the slice whole. A unit passes when every net is routed,
+slice), the L1 (one slice port) and the walker pool (1 slice, 2 walkers,
+walk caches of 8, 8 and 4 entries) at reduced sizes, and the slice whole. A unit passes when every net is routed,
 the router reports no DRC violation, setup, hold, recovery and removal have
 no negative slack at both corners, and every port has a minimum and a
 maximum delay. Slacks are in ps.
