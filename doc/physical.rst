@@ -286,9 +286,37 @@ Unit  Cells   Die (um)       Setup WC  Setup BC  Hold WC  Hold BC  Target
 ring  26,372  127.0 x 127.0  285.1     485.3     32.4     0.0      ``pnr-ring``
 ====  ======  =============  ========  ========  =======  =======  ============
 
-No endpoint of the ring had negative slack at that stage. The crossbar, L1,
-walker pool and slice have not been laid out, because the time went to the
-runs above.
+No endpoint of the ring had negative slack at that stage.
+
+The walker pool did not finish either (``pnr-pool``). It ran with two
+threads at the size of section 2, and synthesis, floorplan, placement, CTS
+and global routing took 4,608 s by the flow's step logs, with a peak of
+1.4 GB. After CTS, 1,055 endpoints missed hold by up to 51.9 ps, and 1,623
+hold buffers met them. The global-route repair added 106 buffers for
+endpoints inside the 10 ps margin. Detailed routing was stopped 10 minutes
+into its first pass, at 20 % with no violation so far, when the run's memory
+passed 8 GB (8.1 GB). The router's own figure grew from 3.5 GB at 10 % to
+7.7 GB at 20 % of the pass, and at that rate the pass would need more than
+the machine's 23 GB. The figures of its global-route result
+(40,567 cells, 6,292.1 um2, 126.1 x 126.1 um die), timed by hand with the
+placement estimate, are given below in ps. They are not a sign-off result.
+
+====  ======  =====  =====  ========  =======  ============
+Unit  Corner  Setup  Hold   Recovery  Removal  Target
+====  ======  =====  =====  ========  =======  ============
+pool  WC      76.3   60.0   1,204.8   99.1     ``pnr-pool``
+pool  BC      420.9  10.0   1,458.8   20.0     ``pnr-pool``
+====  ======  =====  =====  ========  =======  ============
+
+No endpoint of the pool had negative slack at that stage. Its thinnest
+setup path is the same-cycle mark from ``ring_pool_msg`` to
+``pool_axi_mark``. The flow's own global-route report, which uses the
+global-routing parasitics, gives a worst setup slack of 45.3 ps at WC
+(``ring_pool_msg[98]`` to ``pool_regs_log[94]``) and a worst hold slack of
+10.2 ps at BC.
+
+The crossbar, L1 and slice have not been laid out, because the time went to
+the runs above.
 
 Notes
 =====

@@ -387,13 +387,16 @@ maximum delay. Slacks are in ps.
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
+| pool | 1 | 40567 | 6292.1 | - | - | - | - | - | not finished, stopped in detailed routing at 8.1 GB, no negative slack after global routing | `pnr-pool` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, was stopped after
 clock tree synthesis and has no result. Both memory-port runs took the RTL
 before the port gained its same-cycle mark input (`pool_axi_mark`). The ring's cell count is from its global-route
-result. The crossbar, L1, walker pool and slice have not been laid out.
+result. The walker pool was laid out with walk caches of 8, 8 and 4
+entries, and its cells and area are from its global-route result. The
+crossbar, L1 and slice have not been laid out.
 
 ## Known issues
 
@@ -425,8 +428,12 @@ Requirement conflicts and misses:
   8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run was
   stopped before routing. The ring passes CTS and global routing with no negative slack,
   but its detailed routing was stopped at 9.3 GB, about a quarter into its
-  first pass, as its memory outgrew the machine. The crossbar, L1, walker
-  pool and slice have not been laid out.
+  first pass, as its memory outgrew the machine. The walker pool, with walk
+  caches of 8, 8 and 4 entries, also passes CTS and global routing with no
+  negative slack (`pnr-pool`), and its detailed routing was stopped at
+  8.1 GB, a fifth into its first pass. The full-size walk-cache compare is
+  timed before placement only (`synth-pool`). The crossbar, L1 and slice
+  have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
