@@ -154,10 +154,10 @@ Unit   Top module              Build parameters               Full size  Floorpl
 regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
 ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
 axi    ``sst_axi_port``        8 walkers                      9,367      40 % utilization  full size
-xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,499 signal pins
-l1     ``sst_l1_tlb``          1 slice port                   71,107     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
-pool   ``sst_walker_pool``     1 slice, 2 walkers             187,791    40 % utilization  small build, walk caches at full size
-slice  ``sst_l2_slice``        slice 0 (no size parameter)    285,207    40 % utilization  whole, once its small arrays are in row-wide macros
+xbar   ``sst_xbar``            4 cores, 1 slice               146,602    200 x 200 um die  small build, die sized for its 7,499 signal pins
+l1     ``sst_l1_tlb``          1 slice port                   70,118     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
+pool   ``sst_walker_pool``     1 slice, 2 walkers             187,935    40 % utilization  small build, walk caches of 8, 8 and 4 entries
+slice  ``sst_l2_slice``        slice 0 (no size parameter)    285,178    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
 
 The ring is the one unit under 40,000 cells that is laid out at a reduced
@@ -173,17 +173,27 @@ to the die edge. The pin placer puts about ten pins on each micron of edge
 edge rather than its cells. The cell counts at the reduced sizes are measured
 by the layout runs.
 
+The walker pool holds 160 fully associative walk-cache entries in flops,
+and they do not shrink with the walker and slice counts. The pool is
+therefore laid out with caches of 8 (VS), 8 (G) and 4 (PTP) entries instead
+of 64, 64 and 32, through its parameters ``VS_CACHE_ENTRIES``,
+``G_CACHE_ENTRIES`` and ``PTP_CACHE_ENTRIES``. These parameters serve the
+layout only. The top never sets them, so every build has the specified
+caches. At this size the flow synthesizes the pool to 39,632 cells
+(``pnr-pool``).
+
 The slice reads the LEF and Liberty views of the ``fakeregfile_*`` macros
 through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The L1 and slice
 instances differ only in their identification parameter (``L1_ID``,
 ``SLICE_ID``), and one of each is laid out.
 
-A reduced build leaves out the paths that grow with the core and slice
-counts: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
-over four slices, the L1's four slice ports, and the ring's arrival order
-over 16 issuers and its 11 stages. At full size these paths are timed
-before placement only, by ``make synth-<unit>``. The full-size ring was
-also timed after global routing (section 4).
+A reduced build leaves out the paths that grow with the build and cache
+sizes: the crossbar's grouped arbiter over 32 L1s, the pool's ready offer
+over four slices, the L1's four slice ports, the ring's arrival order over
+16 issuers and its 11 stages, and the compare of a probe or an insert
+against every entry of a full-size walk cache. At full size these paths are
+timed before placement only, by ``make synth-<unit>``. The full-size ring
+was also timed after global routing (section 4).
 
 Pass criteria
 =============
@@ -365,7 +375,35 @@ M4 and M5 two tracks apart, so its pins would go on more layers or closer
 together (``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS`` of the
 stock flow). It has not been tried.
 
-The L1, walker pool and slice have not been laid out.
+
+The walker pool did not finish either (``pnr-pool``). It ran with two
+threads at the size of section 2, and synthesis, floorplan, placement, CTS
+and global routing took 4,608 s by the flow's step logs, with a peak of
+1.4 GB. After CTS, 1,055 endpoints missed hold by up to 51.9 ps, and 1,623
+hold buffers met them. The global-route repair added 106 buffers for
+endpoints inside the 10 ps margin. Detailed routing was stopped 10 minutes
+into its first pass, at 20 % with no violation so far, when the run's memory
+passed 8 GB (8.1 GB). The router's own figure grew from 3.5 GB at 10 % to
+7.7 GB at 20 % of the pass, and at that rate the pass would need more than
+the machine's 23 GB. The figures of its global-route result
+(40,567 cells, 6,292.1 um2, 126.1 x 126.1 um die), timed by hand with the
+placement estimate, are given below in ps. They are not a sign-off result.
+
+====  ======  =====  =====  ========  =======  ============
+Unit  Corner  Setup  Hold   Recovery  Removal  Target
+====  ======  =====  =====  ========  =======  ============
+pool  WC      76.3   60.0   1,204.8   99.1     ``pnr-pool``
+pool  BC      420.9  10.0   1,458.8   20.0     ``pnr-pool``
+====  ======  =====  =====  ========  =======  ============
+
+No endpoint of the pool had negative slack at that stage. Its thinnest
+setup path is the same-cycle mark from ``ring_pool_msg`` to
+``pool_axi_mark``. The flow's own global-route report, which uses the
+global-routing parasitics, gives a worst setup slack of 45.3 ps at WC
+(``ring_pool_msg[98]`` to ``pool_regs_log[94]``) and a worst hold slack of
+10.2 ps at BC.
+
+The L1 and slice have not been laid out.
 
 Notes
 =====

@@ -376,12 +376,12 @@ one of its own flops, with a 75 ps skew allowance on every delay, so that
 port hold is timed against the unit's own clock tree at each corner.
 The configs take regs and axi at full size, the ring and the crossbar (4
 cores, 1 slice), the L1 (one slice port) and the walker pool (1 slice, 2
-walkers) at reduced sizes, and the slice whole. The ring is under 40,000
-cells but is laid out at the small build's size, because its full-size
-detailed routing outgrew the shared machine. A unit passes when every net
-is routed, the router reports no DRC violation, setup, hold, recovery and
-removal have no negative slack at both corners, and every port has a
-minimum and a maximum delay. Slacks are in ps.
+walkers, walk caches of 8, 8 and 4 entries) at reduced sizes, and the slice
+whole. The ring is under 40,000 cells but is laid out at the small build's
+size, because its full-size detailed routing outgrew the shared machine. A
+unit passes when every net is routed, the router reports no DRC violation,
+setup, hold, recovery and removal have no negative slack at both corners,
+and every port has a minimum and a maximum delay. Slacks are in ps.
 
 | Unit | Run | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
@@ -392,16 +392,18 @@ minimum and a maximum delay. Slacks are in ps.
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
 | ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
 | xbar | 1 | 15498 | - | - | - | - | - | - | not finished, stopped in detailed routing at 10.9 GB, -3.3 ps WC setup after global routing | `pnr-xbar` |
+| pool | 1 | 40567 | 6292.1 | - | - | - | - | - | not finished, stopped in detailed routing at 8.1 GB, no negative slack after global routing | `pnr-pool` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, was stopped after
 clock tree synthesis and has no result. Both took the RTL before the port
 gained its same-cycle mark input (`pool_axi_mark`). The third run, on the
-present RTL with the margin, passes. The
-first ring run was at full size, and its cell count is from its
-global-route result. The crossbar's cell count is that of synthesis. The
-L1, walker pool and slice have not been laid out.
+present RTL with the margin, passes. The first ring run was at full size,
+and its cell count is from its global-route result. The crossbar's cell
+count is that of synthesis. The walker pool was laid out with walk caches
+of 8, 8 and 4 entries, and its cells and area are from its global-route
+result. The L1 and slice have not been laid out.
 
 ## Known issues
 
@@ -440,8 +442,11 @@ Requirement conflicts and misses:
   Detailed routing with one thread instead of two grew to the same memory
   (7.1 GB at a tenth of the first pass), and a second crossbar run would try
   a smaller die, with its pins on more layers or closer together
-  (`doc/physical.rst`). The L1, walker pool and slice have not been laid
-  out.
+  (`doc/physical.rst`). The walker pool, with walk caches of 8, 8 and 4
+  entries, passes CTS and global routing with no negative slack
+  (`pnr-pool`), and its detailed routing was stopped at 8.1 GB, a fifth
+  into its first pass. The full-size walk-cache compare is timed before
+  placement only (`synth-pool`). The L1 and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
