@@ -116,9 +116,11 @@ The trees of the runs in section 4 are given below, measured with
 ``report_clock_latency`` over every register clock pin (rising edge). The
 register block was read from the routed result of its first run with the
 extracted parasitics, and the ring from its global-route result with the
-placement estimate, because its run did not finish routing. The reference
-columns give the early arrival at the reference flop, which every hold check
-uses, and the late arrival, which every setup check uses.
+placement estimate, because its run did not finish routing. The L1 was read
+from its global-route result with the global-route estimate, for the same
+reason. The reference columns give the early arrival at the reference flop,
+which every hold check uses, and the late arrival, which every setup check
+uses.
 
 ====  ======  ========  ========  ====  ===============  ==============  ==============
 Unit  Corner  Min (ps)  Max (ps)  Skew  Reference early  Reference late  Target
@@ -127,13 +129,17 @@ regs  WC      125.8     148.0     22.3  129.3            141.7           ``pnr-r
 regs  BC      69.4      85.9      16.4  73.6             80.0            ``pnr-regs``
 ring  WC      284.4     351.7     67.3  297.6            318.1           ``pnr-ring``
 ring  BC      189.8     250.4     60.7  202.2            216.7           ``pnr-ring``
+l1    WC      320.4     354.1     33.7  322.0            337.0           ``pnr-l1``
+l1    BC      206.7     230.0     23.3  208.3            217.9           ``pnr-l1``
 ====  ======  ========  ========  ====  ===============  ==============  ==============
 
 In both units every flop lies within the allowance of the reference flop
 (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring). The
 widest gap is 54.1 ps, between the early reference arrival and the latest
-flop of the ring at WC, which an output hold check must cover. There are no
-other timing exceptions.
+flop of the ring at WC, which an output hold check must cover. Every flop of
+the L1 lies within the allowance of its reference flop
+(``l1_core_req_ready``) too, the latest 32.1 ps after its early arrival at
+WC. There are no other timing exceptions.
 
 Layout units
 ============
@@ -150,7 +156,7 @@ regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % ut
 ring   ``sst_shootdown_ring``  16 cores, 4 slices             18,018     18 % utilization  full size, die sized for its 4,506 signal pins
 axi    ``sst_axi_port``        8 walkers                      6,761      40 % utilization  full size
 xbar   ``sst_xbar``            4 cores, 1 slice               144,976    200 x 200 um die  small build, die sized for its 7,466 signal pins
-l1     ``sst_l1_tlb``          1 slice port                   70,258     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
+l1     ``sst_l1_tlb``          1 slice port                   71,107     40 % utilization  one slice port (65,612 cells), the 48-entry array has no size parameter
 pool   ``sst_walker_pool``     1 slice, 2 walkers             187,049    40 % utilization  small build, walk caches at full size
 slice  ``sst_l2_slice``        slice 0 (no size parameter)    754,264    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
@@ -159,7 +165,8 @@ Every die is square, with a 2 um margin (4 um for the slice) from the core
 to the die edge. The pin placer puts about ten pins on each micron of edge
 (M4 and M5, two tracks apart), so a unit with many ports is sized by its
 edge rather than its cells. The cell counts at the reduced sizes are measured
-by the layout runs.
+by the layout runs. The L1's count is taken after the flow's synthesis step
+(``pnr-l1``).
 
 The slice reads the LEF and Liberty views of the ``fakeregfile_*`` macros
 through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The L1 and slice
@@ -276,9 +283,37 @@ Unit  Cells   Die (um)       Setup WC  Setup BC  Hold WC  Hold BC  Target
 ring  26,372  127.0 x 127.0  285.1     485.3     32.4     0.0      ``pnr-ring``
 ====  ======  =============  ========  ========  =======  =======  ============
 
-No endpoint of the ring had negative slack at that stage. The crossbar, L1,
-walker pool and slice have not been laid out, because the time went to the
-runs above.
+No endpoint of the ring had negative slack at that stage.
+
+The L1 did not finish either (``pnr-l1``). The flow synthesized it with one
+slice port to 65,612 cells (9,521.1 um2) and placed it on a 158.3 um square
+die. Synthesis alone took 67 minutes, nearly all of it in ABC, which got
+about a third of a CPU on the shared machine. The clock tree has 10,342
+sinks. After CTS, 1,055 endpoints missed hold by up to 78.4 ps, the worst a
+removal check on the reset of a completion flop, and 3,183 hold buffers met
+them. Global routing left no overflow on any layer, with 538,878 um of
+wire, and its repair found no setup violation and met 41 hold endpoints
+with 41 buffers. The steps up to global routing took 9,418 s in all, with a
+peak of 1.9 GB. Detailed routing was stopped by hand after 15 minutes, still
+in pin access at 1.1 GB, because the routing could not finish in the time
+left for the run. The global-route result, timed by hand with the
+global-route estimate, is given below in ps. It is not a sign-off result,
+because the L1 has no routed layout.
+
+====  ======  ======  =====  =====  ========  =======  ==========
+Unit  Corner  Cells   Setup  Hold   Recovery  Removal  Target
+====  ======  ======  =====  =====  ========  =======  ==========
+l1    WC      68,493  73.1   83.6   936.1     132.7    ``pnr-l1``
+l1    BC      68,493  339.7  10.3   1,293.1   31.2     ``pnr-l1``
+====  ======  ======  =====  =====  ========  =======  ==========
+
+No endpoint of the L1 had negative slack at that stage. The worst setup
+path at WC runs from the miss-queue state to a G-stage permission bit of
+the entry array, and the worst hold path at BC ends at the completion
+output ``l1_core_cpl``.
+
+The crossbar, walker pool and slice have not been laid out, because the
+time went to the runs above.
 
 Notes
 =====

@@ -387,13 +387,17 @@ maximum delay. Slacks are in ps.
 | regs | 2 | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
 | axi | 1 | 12069 | 1766.2 | 382.7 | 36.8 | 540.3 | -8.7 | 0 | failed, hold at BC on 82 endpoints | `pnr-axi` |
 | ring | 1 | 26372 | - | - | - | - | - | - | not finished, stopped in detailed routing at 9.3 GB, no negative slack after global routing | `pnr-ring` |
+| l1 | 1 | 68493 | 10126.7 | 73.1 | 83.6 | 339.7 | 10.3 | - | not finished, stopped at the start of detailed routing, slacks from global routing | `pnr-l1` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
 margin was set, and its second run, with the margin, was stopped after
 clock tree synthesis and has no result. Both memory-port runs took the RTL
 before the port gained its same-cycle mark input (`pool_axi_mark`). The ring's cell count is from its global-route
-result. The crossbar, L1, walker pool and slice have not been laid out.
+result. The L1 was laid out with one slice port, which the flow synthesizes
+to 65,612 cells. Its row is from its global-route result, timed by hand,
+because its run was stopped at the start of detailed routing when the time
+for it ran out. The crossbar, walker pool and slice have not been laid out.
 
 ## Known issues
 
@@ -425,8 +429,11 @@ Requirement conflicts and misses:
   8.7 ps on 82 endpoints (AR, AW and W outputs), and its second run was
   stopped before routing. The ring passes CTS and global routing with no negative slack,
   but its detailed routing was stopped at 9.3 GB, about a quarter into its
-  first pass, as its memory outgrew the machine. The crossbar, L1, walker
-  pool and slice have not been laid out.
+  first pass, as its memory outgrew the machine. The L1 (one slice port,
+  `pnr-l1`) passes CTS and global routing with no negative setup, hold,
+  recovery or removal slack at either corner, but its run was stopped at the
+  start of detailed routing and it has no routed layout. The crossbar,
+  walker pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
