@@ -116,7 +116,8 @@ The trees of the runs in section 4 are given below, measured with
 ``report_clock_latency`` over every register clock pin (rising edge). They
 were read from the routed result with the extracted parasitics, except for
 the first ring run, which was read from its global-route result with the
-placement estimate because it did not finish routing. The reference columns
+placement estimate, and the L1, read from its global-route result with the
+global-route estimate, because neither finished routing. The reference columns
 give the early arrival at the reference flop, which every hold check uses,
 and the late arrival, which every setup check uses.
 
@@ -131,11 +132,14 @@ ring  2    WC      119.2     144.4     25.2  123.2            134.0           ``
 ring  2    BC      66.8      86.5      19.7  70.2             76.5            ``pnr-ring``
 axi   3    WC      147.2     174.4     27.3  149.3            160.8           ``pnr-axi``
 axi   3    BC      82.4      99.3      16.8  84.6             89.2            ``pnr-axi``
+l1    1    WC      320.4     354.1     33.7  322.0            337.0           ``pnr-l1``
+l1    1    BC      206.7     230.0     23.3  208.3            217.9           ``pnr-l1``
 ====  ===  ======  ========  ========  ====  ===============  ==============  ==============
 
 In every run listed, every flop lies within the allowance of the reference
 flop (``byte_mask[0]`` in the register block, ``done_q[0]`` in the ring
-and ``axi_pool_rd[0]`` in the memory port). The widest gap is 54.1 ps,
+``axi_pool_rd[0]`` in the memory port and ``l1_core_req_ready`` in the
+L1). The widest gap is 54.1 ps,
 between the early reference arrival and the latest flop of the first ring
 run at WC, which an output hold check must cover. There are no other timing
 exceptions.
@@ -155,7 +159,7 @@ regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % ut
 ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
 axi    ``sst_axi_port``        8 walkers                      9,367      40 % utilization  full size
 xbar   ``sst_xbar``            4 cores, 1 slice               146,602    200 x 200 um die  small build, die sized for its 7,499 signal pins
-l1     ``sst_l1_tlb``          1 slice port                   70,118     40 % utilization  slice ports reduced, the 48-entry array has no size parameter
+l1     ``sst_l1_tlb``          1 slice port                   70,118     40 % utilization  one slice port (65,612 cells), the 48-entry array has no size parameter
 pool   ``sst_walker_pool``     1 slice, 2 walkers             187,935    40 % utilization  small build, walk caches of 8, 8 and 4 entries
 slice  ``sst_l2_slice``        slice 0 (no size parameter)    285,178    40 % utilization  whole, once its small arrays are in row-wide macros
 =====  ======================  =============================  =========  ================  =============================================================
@@ -171,7 +175,8 @@ Every die is square, with a 2 um margin (4 um for the slice) from the core
 to the die edge. The pin placer puts about ten pins on each micron of edge
 (M4 and M5, two tracks apart), so a unit with many ports is sized by its
 edge rather than its cells. The cell counts at the reduced sizes are measured
-by the layout runs.
+by the layout runs. The L1's count is taken after the flow's synthesis step
+(``pnr-l1``).
 
 The walker pool holds 160 fully associative walk-cache entries in flops,
 and they do not shrink with the walker and slice counts. The pool is
@@ -403,7 +408,37 @@ global-routing parasitics, gives a worst setup slack of 45.3 ps at WC
 (``ring_pool_msg[98]`` to ``pool_regs_log[94]``) and a worst hold slack of
 10.2 ps at BC.
 
-The L1 and slice have not been laid out.
+
+The L1 did not finish either (``pnr-l1``). It ran on the RTL before the
+L1 drain change of the hardware A/D enable check, which adds one term to
+the drain's waiter verdict. The flow synthesized it with one
+slice port to 65,612 cells (9,521.1 um2) and placed it on a 158.3 um square
+die. Synthesis alone took 67 minutes, nearly all of it in ABC, which got
+about a third of a CPU on the shared machine. The clock tree has 10,342
+sinks. After CTS, 1,055 endpoints missed hold by up to 78.4 ps, the worst a
+removal check on the reset of a completion flop, and 3,183 hold buffers met
+them. Global routing left no overflow on any layer, with 538,878 um of
+wire, and its repair found no setup violation and met 41 hold endpoints
+with 41 buffers. The steps up to global routing took 9,418 s in all, with a
+peak of 1.9 GB. Detailed routing was stopped by hand after 15 minutes, still
+in pin access at 1.1 GB, because the routing could not finish in the time
+left for the run. The global-route result, timed by hand with the
+global-route estimate, is given below in ps. It is not a sign-off result,
+because the L1 has no routed layout.
+
+====  ======  ======  =====  =====  ========  =======  ==========
+Unit  Corner  Cells   Setup  Hold   Recovery  Removal  Target
+====  ======  ======  =====  =====  ========  =======  ==========
+l1    WC      68,493  73.1   83.6   936.1     132.7    ``pnr-l1``
+l1    BC      68,493  339.7  10.3   1,293.1   31.2     ``pnr-l1``
+====  ======  ======  =====  =====  ========  =======  ==========
+
+No endpoint of the L1 had negative slack at that stage. The worst setup
+path at WC runs from the miss-queue state to a G-stage permission bit of
+the entry array, and the worst hold path at BC ends at the completion
+output ``l1_core_cpl``.
+
+The slice has not been laid out.
 
 Notes
 =====

@@ -393,6 +393,7 @@ and every port has a minimum and a maximum delay. Slacks are in ps.
 | ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
 | xbar | 1 | 15498 | - | - | - | - | - | - | not finished, stopped in detailed routing at 10.9 GB, -3.3 ps WC setup after global routing | `pnr-xbar` |
 | pool | 1 | 40567 | 6292.1 | - | - | - | - | - | not finished, stopped in detailed routing at 8.1 GB, no negative slack after global routing | `pnr-pool` |
+| l1 | 1 | 68493 | 10126.7 | 73.1 | 83.6 | 339.7 | 10.3 | - | not finished, stopped at the start of detailed routing, slacks from global routing | `pnr-l1` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
@@ -403,7 +404,11 @@ present RTL with the margin, passes. The first ring run was at full size,
 and its cell count is from its global-route result. The crossbar's cell
 count is that of synthesis. The walker pool was laid out with walk caches
 of 8, 8 and 4 entries, and its cells and area are from its global-route
-result. The L1 and slice have not been laid out.
+result. The L1 was laid out with one slice port, which the flow synthesizes
+to 65,612 cells. Its row is from its global-route result, timed by hand,
+because its run was stopped at the start of detailed routing when the time
+for it ran out, and it ran on the RTL before the L1 drain change. The
+slice has not been laid out.
 
 ## Known issues
 
@@ -446,7 +451,10 @@ Requirement conflicts and misses:
   entries, passes CTS and global routing with no negative slack
   (`pnr-pool`), and its detailed routing was stopped at 8.1 GB, a fifth
   into its first pass. The full-size walk-cache compare is timed before
-  placement only (`synth-pool`). The L1 and slice have not been laid out.
+  placement only (`synth-pool`). The L1 (one slice port, `pnr-l1`) passes
+  CTS and global routing with no negative setup, hold, recovery or removal
+  slack at either corner, but its run was stopped at the start of detailed
+  routing and it has no routed layout. The slice has not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
   106 minutes here). Started from X in Icarus, every control output is known
