@@ -26,7 +26,7 @@ NETLIST_CELLS  := $(addprefix $(ASAP7_VERILOG)/,asap7sc7p5t_AO_RVT_TT_201020.v \
                   asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
 NETLIST_MACROS := $(wildcard rtl/common/sst_ram_macro_*.sv)
 
-.PHONY: netlist-synth netlist-test netlist-xstart
+.PHONY: netlist-synth netlist-cells netlist-test netlist-test-compile netlist-xstart
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -55,44 +55,77 @@ $(NETLIST_DIR)/sst_top_netlist.v: $(NETLIST_V)
 	@test "$$(grep -c '^module sst_top_netlist(' $@)" -eq 1 || { echo "netlist top not found in $<"; exit 1; }
 
 # -----------------------------------------------------------------------------
+# Cell models
+# -----------------------------------------------------------------------------
+# Verilator takes about 1.4 kB of C++ from a stock cell model, so for
+# netlist-test every cell of the netlist is written out inline as the logic
+# function and flop of its Liberty description. Each cell type is first
+# written as a module and run beside its stock model in Icarus on random
+# inputs, and the inline netlist is only built once they agree.
+NETLIST_LIBS      = $(addprefix $(NETLIST_DIR)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))
+NETLIST_CELL_DIR  = $(NETLIST_DIR)/cells
+NETLIST_CELLS_V   = $(NETLIST_DIR)/sst_top_cells.v
+NETLIST_TIME     ?= /usr/bin/time
+
+$(NETLIST_CELL_DIR)/pass: $(NETLIST_DIR)/sst_top_netlist.v scripts/liberty_cells.py
+	@mkdir -p $(NETLIST_CELL_DIR)
+	@rm -f $@
+	python3 scripts/liberty_cells.py --prefix lib_ --bench $(NETLIST_CELL_DIR)/tb_liberty_cells.sv \
+	  $(NETLIST_CELL_DIR)/lib_cells.v $< $(NETLIST_LIBS)
+	@$(IVERILOG) -g2012 -o $(NETLIST_CELL_DIR)/sim.vvp -s tb_liberty_cells $(NETLIST_CELL_DIR)/tb_liberty_cells.sv \
+	  $(NETLIST_CELL_DIR)/lib_cells.v $(NETLIST_CELLS) > $(NETLIST_CELL_DIR)/build.log 2>&1 \
+	  || { tail -20 $(NETLIST_CELL_DIR)/build.log; echo BUILD FAILED; exit 1; }
+	@$(VVP) -n $(NETLIST_CELL_DIR)/sim.vvp > $(NETLIST_CELL_DIR)/run.log 2>&1; \
+	  status=$$?; grep -E "^(ERROR|RESULT|STATS)" $(NETLIST_CELL_DIR)/run.log | head -24; \
+	  test $$status -eq 0 && grep -q "RESULT: PASS liberty_cells" $(NETLIST_CELL_DIR)/run.log
+	@touch $@
+
+netlist-cells: $(NETLIST_CELL_DIR)/pass
+	@$(PASS)
+
+$(NETLIST_CELLS_V): $(NETLIST_DIR)/sst_top_netlist.v scripts/liberty_cells.py $(NETLIST_CELL_DIR)/pass
+	python3 scripts/liberty_cells.py --inline $@ $< $(NETLIST_LIBS)
+
+# -----------------------------------------------------------------------------
 # Top-level test on the netlist
 # -----------------------------------------------------------------------------
 # tb_top runs one listed test of the small build against the netlist. The
 # bound checkers watch RTL internals and are left out, so the result rests on
 # the testbench's reference model and its port checks.
 #
-# Verilator reads the stock cell models, but makes about 1.4 kB of C++ of each
-# cell, so the netlist it compiles has every cell replaced by the function and
-# flop of its Liberty description, at about 300 bytes a cell. The C++ is
-# compiled at -O0, which takes less than half the time of -O1.
+# Verilator's DFG pass puts the netlist's logic into a few functions that no
+# output split divides, and gcc then needs several GB for each, so DFG is off
+# and the gate pass is on. Functions are split at 5,000 statements. The C++ is
+# compiled at -O0, which takes less than half the time of -O1. GNU time gives
+# the peak of Verilator and of the largest compiler process.
 NETLIST_TEST      := regs_domains
 NETLIST_TEST_DIR   = $(BUILD)/netlist-test
-NETLIST_CELLS_V    = $(NETLIST_DIR)/sst_top_cells.v
-NETLIST_SIM_FLAGS  = $(VERILATE_FLAGS) -fno-gate --verilate-jobs $(TOP_JOBS) -CFLAGS -I$(abspath sw)
-
-$(NETLIST_CELLS_V): $(NETLIST_DIR)/sst_top_netlist.v syn/netlist_cells.tcl
-	ulimit -v $(NETLIST_MEMORY_KB); \
-	NETLIST_IN=$< NETLIST_OUT=$@ \
-	  NETLIST_LIBS="$(addprefix $(NETLIST_DIR)/lib/,$(addsuffix .lib,$(WC_LIB_NAMES)))" \
-	  NETLIST_MACRO_LIBS="$(addprefix $(NETLIST_DIR)/lib/,$(addsuffix .lib,$(MACRO_NAMES)))" \
-	  $(YOSYS) -q -l $(NETLIST_DIR)/cells.log -c syn/netlist_cells.tcl
+NETLIST_SIM_FLAGS  = $(VERILATE_FLAGS) -fno-dfg --output-split 20000 --output-split-cfuncs 5000 \
+                     --verilate-jobs $(TOP_JOBS) -CFLAGS -I$(abspath sw)
 
 $(NETLIST_TEST_DIR)/sim: $(NETLIST_CELLS_V) dv/netlist/netlist.f $(NETLIST_MACROS) dv/netlist/sst_top_gate.sv \
                          $(filter-out +%,$(shell cat $(TOP_TB_F))) $(TOP_TB_F) $(wildcard dv/tb/*.svh) sw/sst_regs.h
-	@mkdir -p $(NETLIST_TEST_DIR)
-	@start=$$(date +%s); \
-	{ $(VERILATOR) $(NETLIST_SIM_FLAGS) $(call verilator_params,$(NETLIST_BUILD)) --Mdir $(NETLIST_TEST_DIR) \
+	@rm -rf $(NETLIST_TEST_DIR) && mkdir -p $(NETLIST_TEST_DIR)
+	@$(NETLIST_TIME) -o $(NETLIST_TEST_DIR)/verilate.time -f "%e s, %M kB" \
+	  $(VERILATOR) $(NETLIST_SIM_FLAGS) $(call verilator_params,$(NETLIST_BUILD)) --Mdir $(NETLIST_TEST_DIR) \
 	  -f dv/netlist/netlist.f $(NETLIST_CELLS_V) -f $(TOP_TB_F) --top-module tb_top -o sim \
-	  && $(call sim_make,$(NETLIST_TEST_DIR),tb_top,-O0,-j$(TOP_JOBS)); } \
-	  > $(NETLIST_TEST_DIR)/build.log 2>&1 || { tail -40 $(NETLIST_TEST_DIR)/build.log; echo BUILD FAILED; exit 1; }; \
-	echo "netlist-test: built in $$(( $$(date +%s) - start )) s"
+	  > $(NETLIST_TEST_DIR)/build.log 2>&1 || { tail -40 $(NETLIST_TEST_DIR)/build.log; echo BUILD FAILED; exit 1; }
+	@echo "netlist-test: verilated in $$(cat $(NETLIST_TEST_DIR)/verilate.time)"
+	@$(NETLIST_TIME) -o $(NETLIST_TEST_DIR)/compile.time -f "%e s, %M kB" \
+	  $(MAKE) --no-print-directory netlist-test-compile \
+	  >> $(NETLIST_TEST_DIR)/build.log 2>&1 || { tail -40 $(NETLIST_TEST_DIR)/build.log; echo BUILD FAILED; exit 1; }
+	@echo "netlist-test: compiled in $$(cat $(NETLIST_TEST_DIR)/compile.time)"
+
+netlist-test-compile:
+	$(call sim_make,$(NETLIST_TEST_DIR),tb_top,-O0,-j$(TOP_JOBS))
 
 netlist-test: $(NETLIST_TEST_DIR)/sim
 	@start=$$(date +%s); \
+	$(NETLIST_TIME) -o $(NETLIST_TEST_DIR)/run.time -f "%e s, %M kB" \
 	$(NETLIST_TEST_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$(NETLIST_TEST)) \
 	  +TEST=$(NETLIST_TEST) +SEED=$(call top_seed,$(NETLIST_TEST)) > $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log 2>&1; \
 	  status=$$?; grep -E "^(ERROR|RESULT|STATS)" $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log | head -40; \
-	  echo "netlist-test: $(NETLIST_TEST) ran in $$(( $$(date +%s) - start )) s"; \
+	  echo "netlist-test: $(NETLIST_TEST) ran in $$(cat $(NETLIST_TEST_DIR)/run.time)"; \
 	  test $$status -eq 0 && grep -q "RESULT: PASS $(NETLIST_TEST)" $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log
 	@$(PASS)
 
