@@ -176,12 +176,34 @@ checkers of ``rtl/sst_checkers.f`` watch RTL internals and are left out, so
 the verdict comes from the reference model of the testbench and its port
 checks. Flops and macro words start from random values, as in the RTL runs.
 
-Verilator reads the stock ASAP7 cell models, but makes about 1.4 kB of C++ of
-each cell, which is too much for a netlist of this size. The netlist is
-therefore compiled with every cell replaced by the logic function and flop of
-its Liberty description (``syn/netlist_cells.tcl``). The macros are simulated
-by the models in ``rtl/common``, which ``make sim-ram-macros`` compares with the
-flop model of the RAM wrapper.
+Verilator makes about 1.4 kB of C++ from each stock ASAP7 cell model, which is
+too much for a netlist of this size. ``scripts/liberty_cells.py`` therefore
+reads the netlist one line at a time and writes it again with every cell
+instance replaced by the logic function and flop of its Liberty description
+in the slow-corner RVT libraries. The rewrite holds only a few lines of the
+netlist in memory. The macros are simulated by the models in ``rtl/common``,
+which ``make sim-ram-macros`` compares with the flop model of the RAM wrapper.
+
+The cell logic is checked first against the stock ASAP7 Verilog models, which
+are an independent description of the same cells. ``make netlist-cells``
+writes every cell type of the netlist as a module and simulates it in Icarus
+beside its stock model. In each of 4,000 steps one input, chosen at random,
+changes, and every output is compared wherever the stock model gives 0 or 1.
+Because only one input changes per step, a clock edge never meets a data
+change and the result does not depend on event order. The check fails on any
+mismatch, or when fewer than half of the outputs are known. The rewrite of
+the netlist waits for this check to pass.
+
+A flop with both an asynchronous set and reset must give the remaining input
+its effect when the other is released, as the stock model does. The written
+flop is therefore sensitive to the input that wins when both are asserted and
+to the other one only while the winner is inactive.
+
+Verilator runs with its DFG pass off. That pass gathers the netlist's
+combinational logic into a few functions that the output split cannot divide,
+and the memory that gcc needs for such a function grows with the netlist.
+With DFG off, functions are split at 5,000 statements and the C++ is compiled
+at -O0.
 
 Reset from unknown state
 ------------------------
@@ -234,19 +256,30 @@ Results
 -------
 
 The results are given in the following table. The machine was shared with
-other builds during these runs, so the times are upper figures.
+layouts and other builds during these runs, so the times are upper figures.
+Memory is the peak resident size of the largest process, which GNU time
+reports for ``netlist-test`` and which was sampled from ``/proc`` for the
+synthesis.
 
 ==================  ==========  ==================================================  ===================
 Check               Result      Figures                                             Target
 ==================  ==========  ==================================================  ===================
-Synthesis           written     995,709 cells, 128,707 flops (8,840 with            ``netlist-synth``
-                                asynchronous reset), 112 macros, 106 min wall,
-                                4.0 GB peak
-Reset from X        passed      16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
-                                reset and 64 idle cycles, compile 158 s (10 GB
-                                peak), run 167 s
-Top-level test      not run     stopped in the cell expansion, see below            ``netlist-test``
+Synthesis           written     1,007,999 cells, 129,164 flops (8,840 with          ``netlist-synth``
+                                asynchronous reset), 112 macros, 138 min wall,
+                                4.1 GB peak
+Cell models         passed      46 cell types, 183,997 of 184,000 outputs known     ``netlist-cells``
+                                and equal to the stock models, 17 s
+Top-level test      passed      ``regs_domains`` seed 239, 8,647 lookups accepted,  ``netlist-test``
+                                rewrite 30 s, Verilator 863 s (7.1 GB peak),
+                                691 MB of C++ compiled in 1,478 s with 2 jobs
+                                (3.3 GB largest process), run 32 s
+Reset from X        passed on   16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
+                    an earlier  reset and 64 idle cycles, compile 158 s (10 GB
+                    netlist     peak), run 167 s
 ==================  ==========  ==================================================  ===================
+
+The reset check passed on the netlist of an earlier RTL (995,709 cells) and
+has not been run on the present one.
 
 To see whether the check can fail on the netlist, copies were made by hand
 with the asynchronous reset of one flop tied inactive. With the reset of
@@ -261,7 +294,6 @@ edge is the only one that saw it. The present testbench also
 fails on the ``u_regs.pready_q`` copy, with ``s_apb_pready is x`` before the
 first edge (compile 191 s, run 161 s).
 
-``netlist-test`` has not produced a result. Its first step, the Liberty
-expansion of the netlist in Yosys, was stopped by the kernel when the machine
-ran out of memory, with Yosys at 7.0 GB after 6.5 minutes while it read the
-155 MB netlist. The top-level test has therefore not been run on the netlist.
+Note that the Verilator step of ``netlist-test`` needs 7.1 GB, because
+Verilator holds the whole flat netlist together with the testbench, so the
+check needs a machine with about 10 GB free.

@@ -192,6 +192,7 @@ Other targets:
 | `synth`        | every unit and the top synthesized to ASAP7, setup and hold timed with OpenSTA (outside CI) |
 | `pnr`          | every unit laid out with the stock OpenROAD flow (outside CI)       |
 | `netlist-test` | the small build synthesized flat to ASAP7 cells, run through the top-level test `regs_domains` in Verilator (outside CI) |
+| `netlist-cells` | every ASAP7 cell type of the same netlist, written from its Liberty function, against its stock model in Icarus on random inputs (outside CI) |
 | `netlist-xstart` | the same netlist started from X in Icarus, every control output known in reset and after it (outside CI) |
 
 The builds are default (16 cores, 4 slices, 8 walkers), small (4, 1, 2) and
@@ -428,19 +429,19 @@ Requirement conflicts and misses:
   first pass, as its memory outgrew the machine. The crossbar, L1, walker
   pool and slice have not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
-  the small build synthesizes flat to 995,709 cells (`make netlist-synth`,
-  106 minutes here). Started from X in Icarus, every control output is known
-  before the first clock edge, in reset and after it, and takes its
+  the small build synthesizes flat to 1,007,999 cells (`make
+  netlist-synth`, 138 minutes and 4.1 GB here). Its 46 cell types, written
+  from their Liberty functions, agree with the stock ASAP7 models on random
+  inputs (`make netlist-cells`). The top-level test `regs_domains` passes on the netlist (`make netlist-test`,
+  Verilator 863 s with a 7.1 GB peak, compile 1,478 s, run 32 s). Started from X in Icarus,
+  the netlist of an earlier RTL (995,709 cells) had every control output
+  known before the first clock edge, in reset and after it, with its
   specified reset value (`make netlist-xstart`, passed, 158 s to compile
-  with a 10 GB peak and 167 s to run). Copies of the netlist with the reset
-  of the AW valid flop or of the `s_apb_pready` flop removed fail it, but
-  only through the check before the first clock edge, because reset logic
-  loads both flops at the first edge in reset. The check sees only flops
-  that reach a control output while the block idles. `make netlist-test`
-  has no result: its first step, which replaces every cell by its Liberty
-  function for Verilator, was stopped by the kernel at 7.0 GB when the
-  shared machine ran out of memory, so the top-level test has not been run
-  on the netlist.
+  with a 10 GB peak and 167 s to run). It has not been run on the present netlist. Copies of that
+  netlist with the reset of the AW valid flop or of the `s_apb_pready` flop
+  removed fail the check, but only before the first clock edge, because
+  reset logic loads both flops at the first edge in reset. The check sees
+  only flops that reach a control output while the block idles.
 - `make synth-top` times six units by their OpenSTA models and the crossbar
   by its netlist, because the crossbar's model takes hours to write (see
   Synthesis and timing). The models carry only the late delay of each arc,
