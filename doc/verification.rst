@@ -257,9 +257,9 @@ Results
 
 The results are given in the following table. The machine was shared with
 layouts and other builds during these runs, so the times are upper figures.
-Memory is the peak resident size of the largest process, which GNU time
-reports for ``netlist-test`` and which was sampled from ``/proc`` for the
-synthesis.
+Memory is the peak resident size of the largest process, as GNU time reports
+it for ``netlist-test`` and around ``make netlist-xstart``, and as sampled from
+``/proc`` during the synthesis.
 
 ==================  ==========  ==================================================  ===================
 Check               Result      Figures                                             Target
@@ -273,16 +273,14 @@ Top-level test      passed      ``regs_domains`` seed 239, 8,647 lookups accepte
                                 rewrite 30 s, Verilator 863 s (7.1 GB peak),
                                 691 MB of C++ compiled in 1,478 s with 2 jobs
                                 (3.3 GB largest process), run 32 s
-Reset from X        passed on   16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
-                    an earlier  reset and 64 idle cycles, compile 158 s (10 GB
-                    netlist     peak), run 167 s
+Reset from X        passed      16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
+                                reset and 64 idle cycles, compile 183 s (10.2 GB
+                                peak), run 179 s
 ==================  ==========  ==================================================  ===================
 
-The reset check passed on the netlist of an earlier RTL (995,709 cells) and
-has not been run on the present one.
-
-To see whether the check can fail on the netlist, copies were made by hand
-with the asynchronous reset of one flop tied inactive. With the reset of
+To see whether the reset check can fail, copies of the netlist of an earlier
+RTL (995,709 cells) were made by hand with the asynchronous reset of one flop
+tied inactive. With the reset of
 ``u_regs.pready_q``, the flop behind ``s_apb_pready``, removed, the testbench
 as first written, without the check before the first edge, passed (compile
 157 s, run 470 s), because the input of that flop is 0 in reset and the first

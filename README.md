@@ -432,16 +432,17 @@ Requirement conflicts and misses:
   the small build synthesizes flat to 1,007,999 cells (`make
   netlist-synth`, 138 minutes and 4.1 GB here). Its 46 cell types, written
   from their Liberty functions, agree with the stock ASAP7 models on random
-  inputs (`make netlist-cells`). The top-level test `regs_domains` passes on the netlist (`make netlist-test`,
-  Verilator 863 s with a 7.1 GB peak, compile 1,478 s, run 32 s). Started from X in Icarus,
-  the netlist of an earlier RTL (995,709 cells) had every control output
-  known before the first clock edge, in reset and after it, with its
-  specified reset value (`make netlist-xstart`, passed, 158 s to compile
-  with a 10 GB peak and 167 s to run). It has not been run on the present netlist. Copies of that
-  netlist with the reset of the AW valid flop or of the `s_apb_pready` flop
-  removed fail the check, but only before the first clock edge, because
-  reset logic loads both flops at the first edge in reset. The check sees
-  only flops that reach a control output while the block idles.
+  inputs (`make netlist-cells`). The top-level test `regs_domains` passes on
+  the netlist (`make netlist-test`, Verilator 863 s with a 7.1 GB peak,
+  compile 1,478 s, run 32 s). Started from X in Icarus, every control
+  output of the same netlist is known before the first clock edge, in reset
+  and after it, and takes its specified reset value (`make netlist-xstart`,
+  passed, 183 s to compile with a 10.2 GB peak and 179 s to run). Copies of
+  an earlier netlist with the reset of the AW valid flop or of the
+  `s_apb_pready` flop removed fail the check, but only before the first
+  clock edge, because reset logic loads both flops at the first edge in
+  reset. The check sees only flops that reach a control output while the
+  block idles.
 - `make synth-top` times six units by their OpenSTA models and the crossbar
   by its netlist, because the crossbar's model takes hours to write (see
   Synthesis and timing). The models carry only the late delay of each arc,
