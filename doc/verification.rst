@@ -259,7 +259,10 @@ The results are given in the following table. The machine was shared with
 layouts and other builds during these runs, so the times are upper figures.
 Memory is the peak resident size of the largest process, as GNU time reports
 it for ``netlist-test`` and around ``make netlist-xstart``, and as sampled from
-``/proc`` during the synthesis.
+``/proc`` during the synthesis. The netlist was synthesized from the RTL
+before the L1 drain change that applies the hardware A/D enable of the
+drain cycle to waiters of a denied VS-stage A/D write, and has not been
+synthesized again since.
 
 ==================  ==========  ==================================================  ===================
 Check               Result      Figures                                             Target

@@ -458,7 +458,8 @@ Requirement conflicts and misses:
   routing and it has no routed layout. The slice has not been laid out.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 1,007,999 cells (`make
-  netlist-synth`, 138 minutes and 4.1 GB here). Its 46 cell types, written
+  netlist-synth`, 138 minutes and 4.1 GB here), from the RTL before the L1
+  drain change of the hardware A/D enable check. Its 46 cell types, written
   from their Liberty functions, agree with the stock ASAP7 models on random
   inputs (`make netlist-cells`). The top-level test `regs_domains` passes on
   the netlist (`make netlist-test`, Verilator 863 s with a 7.1 GB peak,
