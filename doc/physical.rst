@@ -408,6 +408,13 @@ global-routing parasitics, gives a worst setup slack of 45.3 ps at WC
 (``ring_pool_msg[98]`` to ``pool_regs_log[94]``) and a worst hold slack of
 10.2 ps at BC.
 
+A second pool run resumed detailed routing from that global-route result
+with three threads. Its memory grew as before up to 30 % of the first pass
+and then stayed near 9.6 GB, with 2,704 violations left at 30, 40 and 50 %.
+It reached 50 % after 17 minutes, at 10.5 GB by the router's own figure,
+and was stopped by hand at 11.4 GB resident when the machine's free memory
+fell under 1.5 GB while a CI run started beside it. The pool therefore has
+no routed layout after two runs.
 
 The L1 did not finish either (``pnr-l1``). It ran on the RTL before the
 L1 drain change of the hardware A/D enable check, which adds one term to

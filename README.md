@@ -394,6 +394,7 @@ and every port has a minimum and a maximum delay. Slacks are in ps.
 | ring | 2 | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed, small build (4 cores, 1 slice), peak 3.1 GB | `pnr-ring` |
 | xbar | 1 | 15498 | - | - | - | - | - | - | not finished, stopped in detailed routing at 10.9 GB, -3.3 ps WC setup after global routing | `pnr-xbar` |
 | pool | 1 | 40567 | 6292.1 | - | - | - | - | - | not finished, stopped in detailed routing at 8.1 GB, no negative slack after global routing | `pnr-pool` |
+| pool | 2 | 40567 | - | - | - | - | - | - | not finished, resumed detailed routing stopped at half of its first pass (10.5 GB) when the machine ran short | `pnr-pool` |
 | l1 | 1 | 68493 | 10126.7 | 73.1 | 83.6 | 339.7 | 10.3 | - | not finished, stopped at the start of detailed routing, slacks from global routing | `pnr-l1` |
 
 The second register block run repairs hold with a 10 ps margin over the
@@ -450,8 +451,10 @@ Requirement conflicts and misses:
   a smaller die, with its pins on more layers or closer together
   (`doc/physical.rst`). The walker pool, with walk caches of 8, 8 and 4
   entries, passes CTS and global routing with no negative slack
-  (`pnr-pool`), and its detailed routing was stopped at 8.1 GB, a fifth
-  into its first pass. The full-size walk-cache compare is timed before
+  (`pnr-pool`). Its detailed routing was stopped at 8.1 GB, a fifth into
+  its first pass, and a second run, resumed from global routing, was
+  stopped at half of the first pass (10.5 GB, 2,704 violations left) when
+  the shared machine ran short of memory. The full-size walk-cache compare is timed before
   placement only (`synth-pool`). The L1 (one slice port, `pnr-l1`) passes
   CTS and global routing with no negative setup, hold, recovery or removal
   slack at either corner, but its run was stopped at the start of detailed
