@@ -147,24 +147,23 @@ elaboration of three builds, the 11 unit tests, 120 top-level runs on three
 builds, the two formal proofs, the two Spike replays, the 30 mutant rows and
 the coverage check, 175 checks.
 
-A `.ci/run` on a clean clone with an empty HOME took 1,974 s of wall time
-and 10,433 s of CPU time on this 8-core machine (173 passed, 0 failed), before
-the two runs of `merged_ad_denied_hw_ad_off` were added. A layout and a
-synthesis run shared the machine for its first 25 minutes. The CPU time by kind of check, as
-`.ci/run` printed it, is given below.
+A `.ci/run` on a clean clone with an empty HOME took 1,581 s of wall time
+and 11,070 s of CPU time on this 8-core machine (175 passed, 0 failed). A
+layout shared the machine for its first four minutes. The CPU time by kind
+of check, as `.ci/run` printed it, is given below.
 
 | Part                      | CPU s  |
 |---------------------------|-------:|
-| top-level builds (3)      | 4,977  |
-| unit tests (11)           | 1,950  |
-| mutant rows (30)          | 1,735  |
-| top-level runs (118)      |   967  |
-| Yosys elaboration         |   426  |
-| Verilator and slang lint  |   251  |
-| formal, Spike, coverage   |   106  |
-| all checks                | 10,412 |
+| top-level builds (3)      | 5,222  |
+| unit tests (11)           | 2,037  |
+| mutant rows (30)          | 1,824  |
+| top-level runs (120)      | 1,112  |
+| Yosys elaboration         |   484  |
+| Verilator and slang lint  |   275  |
+| formal, Spike, coverage   |   107  |
+| all checks                | 11,061 |
 
-The default build alone took 2,658 CPU s, odd 1,554 and small 765.
+The default build alone took 2,801 CPU s, odd 1,601 and small 820.
 
 The unit tests and the default top-level build are coverage builds, and the
 small and odd builds are plain, because instrumentation added 35 % to the
@@ -244,10 +243,10 @@ fails below 90 % of the lines or branches of the shipped RTL (`rtl/` without
 the bound checkers), on a test-plan cover point never hit and on a missing
 data file. The plan and its cover points are in `doc/verification.rst` and
 `dv/cover`, and the exclusions with their reasons in
-`dv/cover/exclusions.txt`. On the RTL of this repository `make ci` gave 99.5
-% of lines (1,661 of 1,669) and 99.7 % of branches (574 of 576), with 56 of
-56 cover points hit, over the 11 unit tests and the default-build runs (70
-data files). Verilator places no points on continuous assignments, so the
+`dv/cover/exclusions.txt`. On the RTL of this repository `make ci` gave 99.8
+% of lines (1,677 of 1,681) and 99.7 % of branches (580 of 582), with 56 of
+56 cover points hit, over the 11 unit tests and the 63 default-build runs
+(74 data files). Verilator places no points on continuous assignments, so the
 line figure covers procedural code only, and toggle coverage is not
 measured.
 
@@ -483,12 +482,14 @@ Requirement conflicts and misses:
   setup path before placement is in the L1 (259.3 ps, `synth-l1`).
 - The by-ASID acknowledgment bound and ring sizes above two issuers are not
   proved formally (`doc/formal.rst`).
-- CI time: `.ci/run` took 1,974 s of wall time and 10,433 CPU s (Building
-  and testing), against the aims of half an hour and about 9,000 CPU s. Two
-  rounds of cuts were made (only the default top-level build instrumented,
-  then the slices3 build folded into odd and the mutant copies given back
-  their C++ cache), from 13,293 CPU s. On a 2-core machine the run needs at
-  least 87 minutes, inside CI's two-hour limit with little room. The next
+- CI time: `.ci/run` took 1,581 s of wall time and 11,070 CPU s (Building
+  and testing). The wall time is inside the half-hour aim, and the CPU time
+  misses the aim of about 9,000 CPU s. Two rounds of cuts were made (only
+  the default top-level build instrumented, then the slices3 build folded
+  into odd and the mutant copies given back their C++ cache), from 13,293
+  CPU s. The run before this one took 10,433 CPU s with two fewer top-level
+  runs. On a 2-core machine the run needs at least 93 minutes, inside CI's
+  two-hour limit with little room. The next
   lever is the C++ optimization level of the top-level builds (`-Og` took
   43 % off the compile time of three large files of the odd build and added
   11 % to the run of `unit-l2`), which has not been tried on a whole build.
