@@ -120,8 +120,7 @@ netlist-test-compile:
 	$(call sim_make,$(NETLIST_TEST_DIR),tb_top,-O0,-j$(TOP_JOBS))
 
 netlist-test: $(NETLIST_TEST_DIR)/sim
-	@start=$$(date +%s); \
-	$(NETLIST_TIME) -o $(NETLIST_TEST_DIR)/run.time -f "%e s, %M kB" \
+	@$(NETLIST_TIME) -o $(NETLIST_TEST_DIR)/run.time -f "%e s, %M kB" \
 	$(NETLIST_TEST_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$(NETLIST_TEST)) \
 	  +TEST=$(NETLIST_TEST) +SEED=$(call top_seed,$(NETLIST_TEST)) > $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log 2>&1; \
 	  status=$$?; grep -E "^(ERROR|RESULT|STATS)" $(NETLIST_TEST_DIR)/$(NETLIST_TEST).log | head -40; \
