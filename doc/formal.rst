@@ -21,6 +21,13 @@ the MSHR proof and of the ring proofs are also written as concurrent SVA in
 the unit's bound checker, so they run in every Verilator test. The ring's
 are stated there for every build size.
 
+The two ring harnesses share ``sst_shootdown_ring_formal_env``. It contains
+the ring instance, the one-done-per-visit model of the slices and the walker
+pool, the tracking of the watched issuer, the reset and issuer assumptions,
+and the two properties of every ring proof (``a_ack_on_time`` and
+``a_ack_pending``). Each harness adds its own done latencies, bound and
+invariants.
+
 ``make formal`` runs the five proofs. Each proof is one check, ``formal-<name>``,
 that leaves ``build/pass/formal-<name>`` only when SymbiYosys ends with PASS.
 A failure, an undecided proof, a missing tool or solver, or the 300-second

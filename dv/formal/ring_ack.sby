@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang sst_pkg.sv sst_shootdown_ring.sv sst_shootdown_ring_formal.sv --top sst_shootdown_ring_formal
+read_slang sst_pkg.sv sst_shootdown_ring.sv sst_shootdown_ring_formal_env.sv sst_shootdown_ring_formal.sv --top sst_shootdown_ring_formal
 prep -flatten -top sst_shootdown_ring_formal
 opt_clean -purge
 memory_map
@@ -14,4 +14,5 @@ opt -fast -purge
 [files]
 rtl/pkg/sst_pkg.sv
 rtl/ring/sst_shootdown_ring.sv
+dv/formal/sst_shootdown_ring_formal_env.sv
 dv/formal/sst_shootdown_ring_formal.sv

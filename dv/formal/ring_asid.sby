@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang sst_pkg.sv sst_shootdown_ring.sv sst_shootdown_ring_bound_formal.sv --top sst_shootdown_ring_bound_formal -G N_CORES=2 -G N_SLICES=2 -G HOME_WAIT=2
+read_slang sst_pkg.sv sst_shootdown_ring.sv sst_shootdown_ring_formal_env.sv sst_shootdown_ring_bound_formal.sv --top sst_shootdown_ring_bound_formal -G N_CORES=2 -G N_SLICES=2 -G HOME_WAIT=2
 prep -flatten -top sst_shootdown_ring_bound_formal
 opt_clean -purge
 memory_map
@@ -14,4 +14,5 @@ opt -fast -purge
 [files]
 rtl/pkg/sst_pkg.sv
 rtl/ring/sst_shootdown_ring.sv
+dv/formal/sst_shootdown_ring_formal_env.sv
 dv/formal/sst_shootdown_ring_bound_formal.sv

@@ -61,120 +61,80 @@ module sst_shootdown_ring_bound_formal
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Design under proof
+  // Ring and environment
   // ---------------------------------------------------------------------------
-  logic           [  N_CORES-1:0] fence_core_req_ready;
-  logic           [  N_CORES-1:0] fence_core_ack;
-  logic           [  N_CORES-1:0] ring_l1_msg_valid;
-  sst_inval_msg_t [  N_CORES-1:0] ring_l1_msg;
-  logic           [ N_SLICES-1:0] ring_slice_msg_valid;
-  sst_inval_msg_t [ N_SLICES-1:0] ring_slice_msg;
-  logic                           ring_pool_msg_valid;
-  sst_inval_msg_t                 ring_pool_msg;
-  logic           [MAX_CORES-1:0] ring_retire;
+  logic           [N_DONE-1:0]              node_valid;
+  sst_inval_msg_t [N_DONE-1:0]              node_msg;
+  logic           [N_DONE-1:0][N_CORES-1:0] node_done;
+  logic           [N_DONE-1:0][N_CORES-1:0] owed_q;
+  logic                                     started_q;
+  logic                                     accepted;
+  logic                                     acked;
+  logic                                     pending_q;
+  logic           [ AGE_W-1:0]              age_q;
+  logic                                     removed_now;
+  logic                                     removed_q;
+  logic           [N_DONE-1:0]              done_seen_q;
+  logic                                     done_all_q;
 
-  sst_shootdown_ring #(
+  sst_shootdown_ring_formal_env #(
       .N_CORES (N_CORES),
-      .N_SLICES(N_SLICES)
-  ) u_ring (
+      .N_SLICES(N_SLICES),
+      .AGE_W   (AGE_W)
+  ) u_env (
       .clk                 (clk),
       .rst_n               (rst_n),
       .core_fence_req_valid(core_fence_req_valid),
       .core_fence_req      (core_fence_req),
-      .fence_core_req_ready(fence_core_req_ready),
-      .fence_core_ack      (fence_core_ack),
       .regs_ring_dest      (regs_ring_dest),
-      .ring_l1_msg_valid   (ring_l1_msg_valid),
-      .ring_l1_msg         (ring_l1_msg),
-      .ring_slice_msg_valid(ring_slice_msg_valid),
-      .ring_slice_msg      (ring_slice_msg),
       .slice_ring_done     (slice_ring_done),
-      .ring_pool_msg_valid (ring_pool_msg_valid),
-      .ring_pool_msg       (ring_pool_msg),
       .pool_ring_done      (pool_ring_done),
-      .ring_retire         (ring_retire)
+      .watched             (watched),
+      .node_valid          (node_valid),
+      .node_msg            (node_msg),
+      .node_done           (node_done),
+      .owed_q              (owed_q),
+      .started_q           (started_q),
+      .accepted            (accepted),
+      .acked               (acked),
+      .pending_q           (pending_q),
+      .age_q               (age_q),
+      .removed_now         (removed_now),
+      .removed_q           (removed_q),
+      .done_seen_q         (done_seen_q),
+      .done_all_q          (done_all_q)
   );
 
   // ---------------------------------------------------------------------------
-  // Watched issuer
+  // Fence type
   // ---------------------------------------------------------------------------
-  logic                 started_q = 1'b0;
-  logic [CORE_ID_W-1:0] watched_q;
-  logic                 accepted;
-  logic                 acked;
-  logic                 pending_q;
-  logic                 sweep_q;
-  logic [    AGE_W-1:0] age_q;
-
-  assign accepted = core_fence_req_valid[watched] && fence_core_req_ready[watched];
-  assign acked    = fence_core_ack[watched];
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-    watched_q <= watched;
-  end
+  logic sweep_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= 1'b0;
-      sweep_q   <= 1'b0;
-      age_q     <= '0;
-    end else if (accepted) begin
-      pending_q <= 1'b1;
-      sweep_q   <= core_fence_req[watched].kind == FENCE_VS_ASID;
-      age_q     <= AGE_W'(1);
-    end else if (acked) begin
-      pending_q <= 1'b0;
-      sweep_q   <= 1'b0;
-      age_q     <= '0;
-    end else if (pending_q && age_q != '1) begin
-      age_q <= age_q + 1'b1;
-    end
+    if (!rst_n) sweep_q <= 1'b0;
+    else if (accepted) sweep_q <= core_fence_req[watched].kind == FENCE_VS_ASID;
+    else if (acked) sweep_q <= 1'b0;
   end
 
   // ---------------------------------------------------------------------------
   // Node done model
   // ---------------------------------------------------------------------------
-  // Slices come first, the walker pool last, as in the ring order. Only the
-  // watched issuer's done pulses are held to a latency. The others may come
-  // in any cycle after the visit, which covers every latency.
-  logic           [N_DONE-1:0]               node_valid;
-  sst_inval_msg_t [N_DONE-1:0]               node_msg;
-  logic           [N_DONE-1:0][N_CORES-1:0]  node_done;
-  logic           [N_DONE-1:0][N_CORES-1:0]  owed_q;
-  logic           [N_DONE-1:0][  AGE_W-1:0]  deadline_q;
+  // Only the watched issuer's done pulses are held to a latency. The others
+  // may come in any cycle after the visit, which covers every latency.
+  logic [N_DONE-1:0][AGE_W-1:0] deadline_q;
 
   for (genvar node = 0; node < N_DONE; node++) begin : g_node
     logic watched_arrive;
     logic [AGE_W-1:0] latency;
 
     if (node < N_SLICES) begin : g_slice
-      assign node_valid[node] = ring_slice_msg_valid[node];
-      assign node_msg[node]   = ring_slice_msg[node];
-      assign node_done[node]  = slice_ring_done[node][N_CORES-1:0];
       assign latency = (node_msg[node].fence.kind == FENCE_VS_ASID)
                      ? AGE_W'(SWEEP_DONE_LATENCY) : AGE_W'(SLICE_DONE_LATENCY);
     end else begin : g_pool
-      assign node_valid[node] = ring_pool_msg_valid;
-      assign node_msg[node]   = ring_pool_msg;
-      assign node_done[node]  = pool_ring_done[N_CORES-1:0];
-      assign latency          = AGE_W'(POOL_DONE_LATENCY);
+      assign latency = AGE_W'(POOL_DONE_LATENCY);
     end
 
     assign watched_arrive = node_valid[node] && node_msg[node].issuer == watched;
-
-    for (genvar core = 0; core < N_CORES; core++) begin : g_issuer
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) owed_q[node][core] <= 1'b0;
-        else if (node_valid[node] && int'(node_msg[node].issuer) == core) owed_q[node][core] <= 1'b1;
-        else if (node_done[node][core]) owed_q[node][core] <= 1'b0;
-      end
-
-      // one done per visit, in a cycle after it
-      always_comb begin
-        if (node_done[node][core]) assume (owed_q[node][core]);
-      end
-    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) deadline_q[node] <= '0;
@@ -230,59 +190,6 @@ module sst_shootdown_ring_bound_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Acknowledgment timing
-  // ---------------------------------------------------------------------------
-  logic              removed_q;
-  logic              done_all_q;
-  logic [N_DONE-1:0] done_seen_q;
-  logic [N_DONE-1:0] done_seen;
-  logic              removed_now;
-
-  always_comb begin
-    removed_now = 1'b0;
-    for (int unsigned stage = 0; stage < N_STAGES; stage++) begin
-      if (u_ring.stage_remove[stage] && u_ring.stage_msg_q[stage].issuer == watched) begin
-        removed_now = 1'b1;
-      end
-    end
-    for (int unsigned node = 0; node < N_DONE; node++) begin
-      done_seen[node] = done_seen_q[node] || node_done[node][watched];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_seen_q <= '0;
-      removed_q   <= 1'b0;
-      done_all_q  <= 1'b0;
-    end else if (acked) begin
-      done_seen_q <= '0;
-      removed_q   <= 1'b0;
-      done_all_q  <= 1'b0;
-    end else begin
-      done_seen_q <= done_seen;
-      removed_q   <= removed_q || removed_now;
-      done_all_q  <= &done_seen;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Environment
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-    if (started_q) assume (watched == watched_q);
-    assume (int'(watched) < N_CORES);
-
-    for (int unsigned core = N_CORES; core < MAX_CORES; core++) begin
-      assume (!pool_ring_done[core]);
-      for (int unsigned slice = 0; slice < N_SLICES; slice++) begin
-        assume (!slice_ring_done[slice][core]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
   // Asserted only to make the induction step hold. They state how the ring
@@ -297,22 +204,22 @@ module sst_shootdown_ring_bound_formal
   always_comb begin
     slots_held = '0;
     for (int unsigned stage = 0; stage < N_STAGES; stage++) begin
-      slots_held = slots_held + SLOT_W'(u_ring.stage_valid_q[stage]);
+      slots_held = slots_held + SLOT_W'(u_env.u_ring.stage_valid_q[stage]);
     end
     for (int unsigned core = 0; core < N_CORES; core++) begin
-      slots_held = slots_held + SLOT_W'(u_ring.reserved_q[core]);
+      slots_held = slots_held + SLOT_W'(u_env.u_ring.reserved_q[core]);
     end
 
     for (int unsigned core = 0; core < N_CORES; core++) begin
-      busy[core] = u_ring.fence_busy_q[core];
+      busy[core] = u_env.u_ring.fence_busy_q[core];
       for (int unsigned stage = 0; stage < N_STAGES; stage++) begin
-        carried[core][stage] = u_ring.stage_valid_q[stage]
-                            && int'(u_ring.stage_msg_q[stage].issuer) == core;
+        carried[core][stage] = u_env.u_ring.stage_valid_q[stage]
+                            && int'(u_env.u_ring.stage_msg_q[stage].issuer) == core;
       end
 
       // nodes that the message has already been presented to
       for (int unsigned node = 0; node < N_DONE; node++) begin
-        passed[core][node] = u_ring.home_q[core];
+        passed[core][node] = u_env.u_ring.home_q[core];
         for (int unsigned stage = 0; stage < N_STAGES; stage++) begin
           if (carried[core][stage]
               && (node_stage(node) + N_STAGES - core / 2) % N_STAGES
@@ -326,28 +233,28 @@ module sst_shootdown_ring_bound_formal
 
   always_comb begin
     if (rst_n && started_q) begin
-      a_inv_slots : assert (u_ring.slot_count_q == slots_held);
+      a_inv_slots : assert (u_env.u_ring.slot_count_q == slots_held);
 
       a_inv_pending : assert (pending_q == busy[watched]);
 
       a_inv_sweep : assert (!pending_q
-          || sweep_q == (u_ring.fence_msg_q[watched].fence.kind == FENCE_VS_ASID));
+          || sweep_q == (u_env.u_ring.fence_msg_q[watched].fence.kind == FENCE_VS_ASID));
 
-      a_inv_seen : assert (acked || done_seen_q == u_ring.done_q[watched]);
+      a_inv_seen : assert (acked || done_seen_q == u_env.u_ring.done_q[watched]);
 
-      a_inv_removed : assert (acked || removed_q == u_ring.home_q[watched]);
+      a_inv_removed : assert (acked || removed_q == u_env.u_ring.home_q[watched]);
 
       a_inv_all : assert (done_all_q == &done_seen_q);
 
-      a_inv_waiting_age : assert (!u_ring.waiting_q[watched] || age_q == AGE_W'(1));
+      a_inv_waiting_age : assert (!u_env.u_ring.waiting_q[watched] || age_q == AGE_W'(1));
     end
   end
 
   for (genvar stage = 0; stage < N_STAGES; stage++) begin : g_inv_stage
     always_comb begin
       if (rst_n && started_q) begin
-        a_inv_issuer : assert (!u_ring.stage_valid_q[stage]
-            || int'(u_ring.stage_msg_q[stage].issuer) < N_CORES);
+        a_inv_issuer : assert (!u_env.u_ring.stage_valid_q[stage]
+            || int'(u_env.u_ring.stage_msg_q[stage].issuer) < N_CORES);
       end
     end
   end
@@ -355,27 +262,29 @@ module sst_shootdown_ring_bound_formal
   for (genvar core = 0; core < N_CORES; core++) begin : g_inv_issuer
     always_comb begin
       if (rst_n && started_q) begin
-        a_inv_ready : assert (!(u_ring.fence_ready_q[core] && busy[core]));
+        a_inv_ready : assert (!(u_env.u_ring.fence_ready_q[core] && busy[core]));
 
-        a_inv_phase : assert ($countones({u_ring.waiting_q[core], u_ring.reserved_q[core],
-            u_ring.in_flight_q[core], u_ring.ack_q[core]}) == (busy[core] ? 1 : 0));
+        a_inv_phase : assert ($countones({u_env.u_ring.waiting_q[core],
+            u_env.u_ring.reserved_q[core], u_env.u_ring.in_flight_q[core],
+            u_env.u_ring.ack_q[core]}) == (busy[core] ? 1 : 0));
 
-        a_inv_home : assert (!u_ring.home_q[core] || u_ring.in_flight_q[core]);
+        a_inv_home : assert (!u_env.u_ring.home_q[core] || u_env.u_ring.in_flight_q[core]);
 
-        a_inv_message : assert (!busy[core] || int'(u_ring.fence_msg_q[core].issuer) == core);
+        a_inv_message : assert (!busy[core]
+            || int'(u_env.u_ring.fence_msg_q[core].issuer) == core);
 
         a_inv_carried : assert ($countones(carried[core])
-            == ((u_ring.in_flight_q[core] && !u_ring.home_q[core]) ? 1 : 0));
+            == ((u_env.u_ring.in_flight_q[core] && !u_env.u_ring.home_q[core]) ? 1 : 0));
       end
     end
 
     for (genvar node = 0; node < N_DONE; node++) begin : g_node
       always_comb begin
         if (rst_n && started_q) begin
-          a_inv_owed : assert ((owed_q[node][core] || u_ring.done_q[core][node])
-              == (u_ring.in_flight_q[core] && passed[core][node]));
+          a_inv_owed : assert ((owed_q[node][core] || u_env.u_ring.done_q[core][node])
+              == (u_env.u_ring.in_flight_q[core] && passed[core][node]));
 
-          a_inv_done_once : assert (!(owed_q[node][core] && u_ring.done_q[core][node]));
+          a_inv_done_once : assert (!(owed_q[node][core] && u_env.u_ring.done_q[core][node]));
         end
       end
     end
@@ -384,10 +293,11 @@ module sst_shootdown_ring_bound_formal
       if (other != core) begin : g_pair
         always_comb begin
           if (rst_n && started_q) begin
-            a_inv_order : assert (!(u_ring.older_q[core][other] && u_ring.older_q[other][core]));
+            a_inv_order : assert (!(u_env.u_ring.older_q[core][other]
+                && u_env.u_ring.older_q[other][core]));
 
             a_inv_order_total : assert (!(busy[core] && busy[other])
-                || u_ring.older_q[core][other] || u_ring.older_q[other][core]);
+                || u_env.u_ring.older_q[core][other] || u_env.u_ring.older_q[other][core]);
           end
         end
       end
@@ -405,10 +315,6 @@ module sst_shootdown_ring_bound_formal
       end
 
       a_lap_bound : assert (!pending_q || removed_q || removed_now || age_q < AGE_W'(LAP_END));
-
-      a_ack_on_time : assert (!pending_q || acked == (done_all_q && removed_q));
-
-      a_ack_pending : assert (pending_q || !acked);
     end
   end
 
