@@ -26,7 +26,10 @@ the ring instance, the one-done-per-visit model of the slices and the walker
 pool, the tracking of the watched issuer, the reset and issuer assumptions,
 and the two properties of every ring proof (``a_ack_on_time`` and
 ``a_ack_pending``). Each harness adds its own done latencies, bound and
-invariants.
+invariants. The slice latency defaults of both harnesses are taken from the
+slice done latencies of ``sst_pkg``, as in the ring checker. The package
+has no walker-pool latency, so the pool figure of 3 cycles is a literal in
+each harness.
 
 ``make formal`` runs the five proofs. Each proof is one check, ``formal-<name>``,
 that leaves ``build/pass/formal-<name>`` only when SymbiYosys ends with PASS.
@@ -164,7 +167,8 @@ Slices and the pool must report done within 3 cycles of the visit, the done
 latency used for an address fence in the worst-case table of the interface
 specification. The harness takes the slice and pool latencies as parameters
 (``SLICE_DONE_LATENCY``, ``POOL_DONE_LATENCY``) and computes the bound from
-them. The steps of the bound at this size are listed below.
+them. The slice default is ``SLICE_LOOKUP_DONE_LATENCY``, and every message
+type is held to it. The steps of the bound at this size are listed below.
 
 =================================================  ========
 Step                                               Cycles
@@ -254,18 +258,19 @@ have. The latencies of the watched issuer's nodes are taken from the slice
 done latencies of the interface specification and from its worst-case table.
 They are listed below.
 
-==========  ============================  =============
-Node        Message type                  Done latency
-==========  ============================  =============
-Slice       by ASID                       130
-Slice       every other type              4
-Pool        every type                    3
-==========  ============================  =============
+==========  ================  ============  ==============================================
+Node        Message type      Done latency  Default of the harness parameter
+==========  ================  ============  ==============================================
+Slice       by ASID           130           ``SLICE_SWEEP_DONE_LATENCY``
+Slice       every other type  4             larger of ``SLICE_LOOKUP_DONE_LATENCY`` + 1
+                                            and ``SLICE_FLASH_DONE_LATENCY``
+Pool        every type        3             literal, no package constant
+==========  ================  ============  ==============================================
 
 A slice reports an address type 3 or 4 cycles after the visit and a
-VM-scoped type after 2, so 4 covers them. The sweep of a by-ASID message
-takes 129 or 130 cycles plus one cycle for each address lookup that takes a
-sweep slot. The fixed 130 leaves those lookups out, and
+VM-scoped type after 2, so the harness takes the worst of these rows. The
+sweep of a by-ASID message takes 129 or 130 cycles plus one cycle for each
+address lookup that takes a sweep slot. The fixed 130 leaves those lookups out, and
 ``formal-ring_any_done`` covers them (see Result).
 
 Bounds

@@ -7,8 +7,13 @@ module sst_shootdown_ring_bound_formal
 #(
     parameter  int unsigned N_CORES              = 2,
     parameter  int unsigned N_SLICES             = 2,
-    parameter  int unsigned SLICE_DONE_LATENCY   = 4,
-    parameter  int unsigned SWEEP_DONE_LATENCY   = 130,
+    // Every type but by-ASID takes the worst of the address and VM-scoped
+    // rows, which is an address lookup that waits a cycle.
+    parameter  int unsigned SLICE_DONE_LATENCY   =
+        (SLICE_LOOKUP_DONE_LATENCY + 1 > SLICE_FLASH_DONE_LATENCY)
+        ? SLICE_LOOKUP_DONE_LATENCY + 1 : SLICE_FLASH_DONE_LATENCY,
+    parameter  int unsigned SWEEP_DONE_LATENCY   = SLICE_SWEEP_DONE_LATENCY,
+    // pool row of the worst-case table, which has no package constant
     parameter  int unsigned POOL_DONE_LATENCY    = 3,
     // cycles from the grant to the first cycle in the home stage, worst case
     parameter  int unsigned HOME_WAIT            = 2,

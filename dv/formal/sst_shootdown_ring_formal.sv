@@ -7,7 +7,10 @@ module sst_shootdown_ring_formal
 #(
     parameter  int unsigned N_CORES            = 2,
     parameter  int unsigned N_SLICES           = 2,
-    parameter  int unsigned SLICE_DONE_LATENCY = 3,
+    // Every message type is held to an address lookup that does not wait,
+    // and the by-ASID bound is left to the bound harness.
+    parameter  int unsigned SLICE_DONE_LATENCY = SLICE_LOOKUP_DONE_LATENCY,
+    // pool row of the worst-case table, which has no package constant
     parameter  int unsigned POOL_DONE_LATENCY  = 3,
     localparam int unsigned N_DONE             = N_SLICES + 1,
     localparam int unsigned SLICE_STAGE        = (N_CORES + N_SLICES - 1) / 2,
