@@ -308,6 +308,25 @@ with seeds 2 to 9. A copy of the L1 whose eviction pointer wraps at the
 package's 48 instead of ``N_ENTRIES``, which is the same design at 48
 entries, fails ``unit-l1_12``, as does a copy that evicts at the pointer
 while an entry is free.
+
+``l1_ad_denied_drain_ad_off`` drains walk results whose VS-stage A/D write
+the G stage denied while ``HW_AD_EN`` changes. The slice model makes each
+walk with the enable set, and the testbench then drives the enable through
+all 16 patterns of four cycles: the cycle before the landing, the landing,
+the drain and the cycle after it. Each of the three leaves on a read-only
+page-table page (A clear, D clear, and D clear with a read-only G-stage
+leaf) is walked for a store, or for a load where A is clear, with a store
+and a fetch joining in the next cycles, a load as well where A is clear, and
+one more store whose response cycle is swept from before the landing to the
+drain cycle, 192 rounds in all. Every waiter is checked against the rule of
+the interface specification (Enables) with the enable of its drain cycle.
+The case fails unless some permitted waiter that needs the update is
+drained with the enable clear, some with the enable cleared after its
+landing, and some with it set again after its landing. At both sizes it
+gives 336, 172 and 164 such waiters. A copy of the L1 that applies the
+enable in the drain only to a final G-stage fault, as the drain did before,
+passes the testbench without this case and fails both checks at the first
+such drain.
 =======
 Rules shared with the design
 ----------------------------

@@ -115,6 +115,7 @@ module tb_l1
     bit                    landed;
     sst_result_t           result;
     longint                land_cycle;
+    bit                    land_ad_enable;
     longint                send_cycle;
     model_entry_t          identity;
     logic [MAX_CORES-1:0]  watched;
@@ -239,6 +240,9 @@ module tb_l1
   int cover_ad_denied_guest;
   int cover_ad_denied_stay;
   int cover_ad_unchecked_stay;
+  int cover_ad_denied_off;
+  int cover_ad_denied_cleared;
+  int cover_ad_denied_restored;
   int cover_resend;
   int cover_fast;
   int cover_budget;
@@ -286,6 +290,11 @@ module tb_l1
   int cover_resend_after_retire;
   int cover_arrivals;
   int cover_hit_in_arrival;
+
+  // landing of a denied A/D walk whose enable window is swept
+  bit ad_switch_watch;
+  logic [VPN_W-1:0] ad_switch_vpn;
+  longint ad_switch_due;
 
   // grant order of the slice requests
   bit order_watch;
@@ -880,6 +889,7 @@ module tb_l1
       group.landed         = 1'b0;
       group.result         = '0;
       group.land_cycle     = 0;
+      group.land_ad_enable = 1'b0;
       group.send_cycle     = -1;
       group.watched        = '0;
       group.covered        = 1'b0;
@@ -1039,6 +1049,9 @@ module tb_l1
         landings.push_back(landing);
         take_epoch(index, landing.rsp.result);
         if (order_watch) order_granted.push_back(request.vpn);
+        if (ad_switch_watch && ad_switch_due < 0 && request.vpn == ad_switch_vpn) begin
+          ad_switch_due = landing.due;
+        end
       end
     end
   endtask
@@ -1095,9 +1108,10 @@ module tb_l1
           groups[index].first_eligible = cycle + 1;
           cover_land_retry++;
         end else begin
-          groups[index].landed     = 1'b1;
-          groups[index].result     = xbar_l1_land[entry].result;
-          groups[index].land_cycle = cycle;
+          groups[index].landed         = 1'b1;
+          groups[index].result         = xbar_l1_land[entry].result;
+          groups[index].land_cycle     = cycle;
+          groups[index].land_ad_enable = cfg.hw_ad_enable;
           // one targeted message per miss, or its re-sends would be dropped forever
           if (target_fence_pct > 0 && $urandom_range(
                   0, 99
@@ -1164,6 +1178,16 @@ module tb_l1
           if (stays) cover_ad_denied_stay++;
           else if (verdicts[tag] == FAULT_PAGE) cover_ad_denied_page++;
           else cover_ad_denied_guest++;
+
+          // permitted waiters that need the update, whose answer follows the
+          // enable of this cycle
+          if (!stays && tag_join_max[tag] <= cycle
+              && !first_stage_denied(tag_attr[tag], groups[index].ctx, result.leaf.s1_perm)
+              && !s1_ad_pass(tag_attr[tag].access, groups[index].ctx, result.leaf)) begin
+            if (!cfg.hw_ad_enable) cover_ad_denied_off++;
+            if (groups[index].land_ad_enable && !cfg.hw_ad_enable) cover_ad_denied_cleared++;
+            if (!groups[index].land_ad_enable && cfg.hw_ad_enable) cover_ad_denied_restored++;
+          end
         end else if (stays && result.fault != FAULT_NONE) begin
           cover_ad_unchecked_stay++;
         end else if (stays && model_verdict(tag_attr[tag], groups[index].ctx, result.leaf) != FAULT_NONE) begin
@@ -2182,6 +2206,81 @@ module tb_l1
   endtask
 
   // ===========================================================================
+  // A/D enable switched across a denied A/D drain
+  // ===========================================================================
+  // A walk whose VS-stage A/D write the G stage denies gets a store and a
+  // fetch as waiters (and a load on the A-clear leaf), and a last store that
+  // joins up to the drain cycle. The enable is set for the walk and then
+  // follows every 4-bit pattern over the cycle before the landing, the
+  // landing, the drain and the cycle after.
+  task automatic ad_denied_switch_case();
+    int        pages [3];
+    int        reached_off;
+    int        reached_cleared;
+    int        reached_restored;
+    directed_t first;
+    pages            = '{special_ad_dirty, special_ad_access, special_ad_guest};
+    reached_off      = cover_ad_denied_off;
+    reached_cleared  = cover_ad_denied_cleared;
+    reached_restored = cover_ad_denied_restored;
+    set_quiet_slices();
+    delay_min        = 6;
+    delay_max        = 6;
+    cfg.hw_ad_enable = 1'b1;
+
+    foreach (pages[page]) begin
+      for (int pattern = 0; pattern < 16; pattern++) begin
+        for (int late = 4; late < 8; late++) begin
+          int waited;
+          first = request_to(pages[page], 0, (page == 1) ? ACCESS_LOAD : ACCESS_STORE, PRIV_S);
+          ad_switch_vpn   = first.va[VPN_W+11:12];
+          ad_switch_due   = -1;
+          ad_switch_watch = 1'b1;
+
+          // one request per cycle from the first, the late store at its offset
+          directed_q.push_back(first);
+          directed_q.push_back(request_to(pages[page], 0, ACCESS_STORE, PRIV_S));
+          directed_q.push_back(request_to(pages[page], 0, ACCESS_FETCH, PRIV_S));
+          if (page == 1) directed_q.push_back(request_to(pages[page], 0, ACCESS_LOAD, PRIV_S));
+          else directed_q.push_back(idle_cycle());
+          repeat (late - 4) directed_q.push_back(idle_cycle());
+          directed_q.push_back(request_to(pages[page], 0, ACCESS_STORE, PRIV_S));
+
+          // enable of the next cycle, from the landing planned at the grant
+          waited = 0;
+          while ((directed_q.size() > 0 || groups.size() > 0 || landings.size() > 0)
+                 && waited < 300) begin
+            @(negedge clk);
+            waited++;
+            if (ad_switch_due >= 0) begin
+              longint offset;
+              offset           = cycle + 2 - ad_switch_due;
+              cfg.hw_ad_enable = (offset < 0 || offset > 3) ? 1'b1 : pattern[offset];
+            end
+          end
+          cfg.hw_ad_enable = 1'b1;
+          ad_switch_watch  = 1'b0;
+          if (ad_switch_due < 0) fail("denied A/D walk of the switch case never granted");
+          wait_idle(300);
+        end
+      end
+    end
+
+    set_quiet_slices();
+    if (cover_ad_denied_off == reached_off || cover_ad_denied_cleared == reached_cleared
+        || cover_ad_denied_restored == reached_restored) begin
+      $display("DIRECTED l1_ad_denied_drain_ad_off: FAIL, off %0d, cleared %0d, set again %0d",
+               cover_ad_denied_off - reached_off, cover_ad_denied_cleared - reached_cleared,
+               cover_ad_denied_restored - reached_restored);
+      case_failures++;
+    end else begin
+      $display("DIRECTED l1_ad_denied_drain_ad_off: ok, off %0d, cleared %0d, set again %0d",
+               cover_ad_denied_off - reached_off, cover_ad_denied_cleared - reached_cleared,
+               cover_ad_denied_restored - reached_restored);
+    end
+  endtask
+
+  // ===========================================================================
   // Directed epoch and flash cases
   // ===========================================================================
   task automatic directed_epoch_cases();
@@ -2389,6 +2488,8 @@ module tb_l1
     retry_once         = 1'b0;
     case_failures      = 0;
     order_watch        = 1'b0;
+    ad_switch_watch    = 1'b0;
+    ad_switch_due      = -1;
     ready_before       = 1'b0;
     core_l1_req_valid  = 1'b0;
     core_l1_req        = '0;
@@ -2567,6 +2668,8 @@ module tb_l1
         || (!INSTRUCTION && (cover_ad_denied_stay == 0 || cover_ad_unchecked_stay == 0))) begin
       fail("merged waiters of a denied VS-stage A/D write not reached");
     end
+
+    ad_denied_switch_case();
 
     // A store that hits a D-clear entry and whose response cycle is the drain
     // cycle of the miss entry it joins completes in that drain. Stores keep
@@ -2915,6 +3018,8 @@ module tb_l1
     $display("denied VS-stage A/D writes: page faults %0d, guest-page faults %0d, sent again %0d",
              cover_ad_denied_page, cover_ad_denied_guest, cover_ad_denied_stay);
     $display("sent again for an unchecked VS-stage A/D write %0d", cover_ad_unchecked_stay);
+    $display("A/D denials drained with updates off %0d, cleared after landing %0d, set again %0d",
+             cover_ad_denied_off, cover_ad_denied_cleared, cover_ad_denied_restored);
     $display("address faults %0d, full queue %0d, hits after replacement %0d, first-cycle %0d",
              cover_address_fault, cover_full, cover_loose_hit, cover_reset_first);
     $display("sends in an arrival cycle %0d, drops %0d (walk faults %0d), kept while watched %0d",
@@ -2937,6 +3042,10 @@ module tb_l1
       fail("fence, address or replacement case not reached");
     end
     if (cover_drain_join == 0) fail("join in the drain cycle not reached");
+    if (cover_ad_denied_off == 0 || cover_ad_denied_cleared == 0
+        || cover_ad_denied_restored == 0) begin
+      fail("denied VS-stage A/D write drained across an enable switch not reached");
+    end
     if (cover_reset_first < 2) fail("request in the first cycle after reset not reached");
     if (cover_send_in_arrival == 0 || cover_drop_later == 0 || cover_drop_fault == 0
         || cover_keep_watched == 0 || cover_resend_after_retire == 0) begin

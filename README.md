@@ -589,7 +589,10 @@ drain now applies the hardware A/D enable of the drain cycle to a waiter of
 a walk whose VS-stage A/D write the G stage denied, so a request that joins
 such a walk after `HW_AD_EN` is cleared receives the page fault
 (`top-small-merged_ad_denied_hw_ad_off`, which failed on 2 of 66 such
-requests before the change). The last `.ci/run` passed
+requests before the change). `unit-l1` reaches the same case in
+`l1_ad_denied_drain_ad_off`, and a copy of the L1 that applies the enable
+in the drain only to a final G-stage fault, as before the change, fails it.
+The last `.ci/run` passed
 `top-default-merged_ad_write_denied` and `top-small-merged_ad_write_denied`,
 which show that merged waiters of a walk
 whose VS-stage A/D write the G stage denies are answered in the
@@ -604,11 +607,6 @@ Weaknesses found while testing:
   VS-stage update and that the G stage denies, when the answer came from an
   L2 hit or from a walk that did not check the write (interface
   specification, A and D updates).
-- `unit-l1` does not reach a waiter of a denied VS-stage A/D write that
-  drains with hardware updates off, because its model gives such walk
-  results only while the enable is set and the drain follows the result
-  within a cycle or two. A copy of the L1 without the drain-cycle enable
-  check passes `unit-l1`, and only the top-level `merged_ad_denied_hw_ad_off` fails it.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses, and
   the block does not, because it makes no A/D update for an access that is
   not permitted in both stages (design review R1). `make spike` compares
