@@ -248,7 +248,7 @@ to 12 entries with one slice port. The L1 unit testbench passes
 ``N_ENTRIES`` and ``N_SLICES`` to the L1 and is built twice, as listed in the
 following table.
 
-==============  =============  ============  =========  ===========  
+==============  =============  ============  =========  ===========  =======
 Check           ``N_ENTRIES``  ``N_SLICES``  ``L1_ID``  C++ level    CPU s
 ==============  =============  ============  =========  ===========  =======
 ``unit-l1``     48             4             1          ``-O1``      122
