@@ -5,7 +5,11 @@
 module sst_inval_engine
   import sst_pkg::*;
   import sst_l2_pkg::*;
-(
+#(
+    // context-table entries, reduced only for the slice core's own layout
+    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
+    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,8 +25,8 @@ module sst_inval_engine
     input sst_fence_t [MAX_CORES-1:0] desc_fence,
 
     // context table
-    input logic            [VM_TABLE_SIZE-1:0] ctx_valid,
-    input sst_l2_ctx_key_t                     ctx_key  [VM_TABLE_SIZE],
+    input logic            [CONTEXTS-1:0] ctx_valid,
+    input sst_l2_ctx_key_t                ctx_key  [CONTEXTS],
 
     // fills, mirrored into the duplicate tags
     input logic            [N_BANKS-1:0]               fill_bank,
@@ -31,16 +35,16 @@ module sst_inval_engine
     input logic            [N_BANKS-1:0][WAY_ID_W-1:0] fill_way,
 
     // row scan of the valid and context-tag flops
-    output logic [N_BANKS-1:0][  DUP_ROW_W-1:0]               scan_row,
-    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0]               scan_valid,
-    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] scan_ctx_tag,
+    output logic [N_BANKS-1:0][  DUP_ROW_W-1:0]                scan_row,
+    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0]                scan_valid,
+    input  logic [N_BANKS-1:0][ROW_ENTRIES-1:0][CTX_TAG_W-1:0] scan_ctx_tag,
 
     // valid clears
-    output logic                                      inval_clear_valid,
-    output logic [      N_BANKS-1:0][  DUP_ROW_W-1:0] inval_clear_row,
-    output logic [      N_BANKS-1:0][ROW_ENTRIES-1:0] inval_clear_hits,
-    output logic                                      flash_valid,
-    output logic [VM_TABLE_SIZE-1:0]                  flash_scope
+    output logic                                 inval_clear_valid,
+    output logic [ N_BANKS-1:0][  DUP_ROW_W-1:0] inval_clear_row,
+    output logic [ N_BANKS-1:0][ROW_ENTRIES-1:0] inval_clear_hits,
+    output logic                                 flash_valid,
+    output logic [CONTEXTS-1:0]                  flash_scope
 );
 
   localparam int unsigned DUP_W = $bits(sst_l2_dup_tag_t);
@@ -253,15 +257,15 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // The valid and context-tag flops are sampled with the RAM read, so the
   // compare sees one consistent picture of the row.
-  logic                                                      compare_valid_q;
-  logic                                                      compare_sweep_q;
-  sst_fence_t                                                compare_fence_q;
-  logic       [CORE_ID_W-1:0]                                compare_issuer_q;
-  logic       [MAX_CORES-1:0]                                compare_members_q;
-  logic       [MAX_CORES-1:0]                                compare_finish_q;
-  logic       [  N_BANKS-1:0][  DUP_ROW_W-1:0]               compare_row_q;
-  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0]               compare_entry_valid_q;
-  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] compare_ctx_tag_q;
+  logic                                                       compare_valid_q;
+  logic                                                       compare_sweep_q;
+  sst_fence_t                                                 compare_fence_q;
+  logic       [CORE_ID_W-1:0]                                 compare_issuer_q;
+  logic       [MAX_CORES-1:0]                                 compare_members_q;
+  logic       [MAX_CORES-1:0]                                 compare_finish_q;
+  logic       [  N_BANKS-1:0][  DUP_ROW_W-1:0]                compare_row_q;
+  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0]                compare_entry_valid_q;
+  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0][CTX_TAG_W-1:0] compare_ctx_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,14 +376,14 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // The in-scope tag vector is registered on arrival and every entry whose
   // context tag is in it is cleared in the next cycle.
-  logic                     flash_valid_q;
-  logic [    CORE_ID_W-1:0] flash_issuer_q;
-  logic [VM_TABLE_SIZE-1:0] flash_scope_q;
-  logic [VM_TABLE_SIZE-1:0] arrive_scope;
+  logic                 flash_valid_q;
+  logic [CORE_ID_W-1:0] flash_issuer_q;
+  logic [ CONTEXTS-1:0] flash_scope_q;
+  logic [ CONTEXTS-1:0] arrive_scope;
 
   always_comb begin
     sst_cover_key_t key;
-    for (int unsigned tag = 0; tag < VM_TABLE_SIZE; tag++) begin
+    for (int unsigned tag = 0; tag < CONTEXTS; tag++) begin
       key               = '0;
       key.virt          = ctx_key[tag].virt;
       key.vmid          = ctx_key[tag].vmid;

@@ -5,45 +5,49 @@
 module sst_l2_ctx_table
   import sst_pkg::*;
   import sst_l2_pkg::*;
-(
+#(
+    // entries, reduced only for the slice core's own layout
+    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
+    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
+) (
     input logic clk,
     input logic rst_n,
 
     // lookup
-    input  logic                    lookup_valid,
-    input  sst_ctx_t                lookup_ctx,
-    output logic     [VM_TAG_W-1:0] lookup_ctx_tag,
+    input  logic                     lookup_valid,
+    input  sst_ctx_t                 lookup_ctx,
+    output logic     [CTX_TAG_W-1:0] lookup_ctx_tag,
 
     // allocation
-    input  logic [VM_TABLE_SIZE-1:0] pinned,
-    output logic                     alloc_valid,
-    output logic [     VM_TAG_W-1:0] alloc_ctx_tag,
+    input  logic [ CONTEXTS-1:0] pinned,
+    output logic                 alloc_valid,
+    output logic [CTX_TAG_W-1:0] alloc_ctx_tag,
 
     // entries, read by the invalidation engine
-    output logic            [VM_TABLE_SIZE-1:0] table_valid,
-    output sst_l2_ctx_key_t                     table_key  [VM_TABLE_SIZE]
+    output logic            [CONTEXTS-1:0] table_valid,
+    output sst_l2_ctx_key_t                table_key  [CONTEXTS]
 );
 
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
-  logic            [VM_TABLE_SIZE-1:0] valid_q;
-  sst_l2_ctx_key_t                     key_q      [VM_TABLE_SIZE];
+  logic            [ CONTEXTS-1:0] valid_q;
+  sst_l2_ctx_key_t                 key_q      [CONTEXTS];
 
   // ---------------------------------------------------------------------------
   // Match
   // ---------------------------------------------------------------------------
-  sst_l2_ctx_key_t                     lookup_key;
-  logic            [VM_TABLE_SIZE-1:0] match;
-  logic            [     VM_TAG_W-1:0] match_tag;
+  sst_l2_ctx_key_t                 lookup_key;
+  logic            [ CONTEXTS-1:0] match;
+  logic            [CTX_TAG_W-1:0] match_tag;
 
   assign lookup_key = sst_l2_key_of(lookup_ctx);
 
   always_comb begin
     match_tag = '0;
-    for (int unsigned index = 0; index < VM_TABLE_SIZE; index++) begin
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
       match[index] = valid_q[index] && (key_q[index] == lookup_key);
-      if (match[index]) match_tag = match_tag | VM_TAG_W'(index);
+      if (match[index]) match_tag = match_tag | CTX_TAG_W'(index);
     end
   end
 
@@ -51,19 +55,20 @@ module sst_l2_ctx_table
   // Victim, free entries first
   // ---------------------------------------------------------------------------
   // An unpinned victim always exists, because at most 17 of the 32 tags are
-  // pinned (16 MSHRs and the compare stage).
-  logic [VM_TABLE_SIZE-1:0] victim_request;
-  logic [VM_TABLE_SIZE-1:0] victim_grant;
+  // pinned (16 MSHRs and the compare stage). A table reduced for layout can
+  // have every entry pinned, so it is never simulated.
+  logic [ CONTEXTS-1:0] victim_request;
+  logic [ CONTEXTS-1:0] victim_grant;
   /* verilator lint_off UNUSEDSIGNAL */
   // never low while entries are unpinned, asserted in the checker
-  logic                     victim_grant_valid;
+  logic                 victim_grant_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [     VM_TAG_W-1:0] victim_tag;
+  logic [CTX_TAG_W-1:0] victim_tag;
 
   assign victim_request = (~&valid_q) ? ~valid_q : ~pinned;
 
   sst_rr_arbiter #(
-      .N(VM_TABLE_SIZE)
+      .N(CONTEXTS)
   ) u_victim_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -75,8 +80,8 @@ module sst_l2_ctx_table
 
   always_comb begin
     victim_tag = '0;
-    for (int unsigned index = 0; index < VM_TABLE_SIZE; index++) begin
-      if (victim_grant[index]) victim_tag = victim_tag | VM_TAG_W'(index);
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      if (victim_grant[index]) victim_tag = victim_tag | CTX_TAG_W'(index);
     end
   end
 

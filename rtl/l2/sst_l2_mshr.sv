@@ -6,17 +6,20 @@ module sst_l2_mshr
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter int unsigned SLICE_ID = 0
+    parameter  int unsigned SLICE_ID  = 0,
+    // context-table entries, reduced only for the slice core's own layout
+    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
+    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // lookup match, compare stage
-    input  logic [   VPN_W-1:0] lookup_vpn,
-    input  logic [  ASID_W-1:0] lookup_asid,
-    input  logic [VM_TAG_W-1:0] lookup_ctx_tag,
-    output logic                lookup_match,
-    output logic                free_valid,
+    input  logic [    VPN_W-1:0] lookup_vpn,
+    input  logic [   ASID_W-1:0] lookup_asid,
+    input  logic [CTX_TAG_W-1:0] lookup_ctx_tag,
+    output logic                 lookup_match,
+    output logic                 free_valid,
 
     // join or allocate
     input logic                            join_valid,
@@ -28,7 +31,7 @@ module sst_l2_mshr
     input sst_l2_way_ref_t                 alloc_way_ref,
 
     // context tags in use
-    output logic [VM_TABLE_SIZE-1:0] pinned,
+    output logic [CONTEXTS-1:0] pinned,
 
     // walk dispatch
     output logic          slice_pool_walk_valid,
@@ -53,12 +56,12 @@ module sst_l2_mshr
     output sst_cpl_lane_t slice_xbar_cpl,
 
     // fill, one copy per bank and one for the duplicate tags
-    output logic            [N_BANKS-1:0]               fill_valid,
-    output logic                                        fill_cancel,
-    output sst_l2_entry_t   [N_BANKS-1:0]               fill_entry,
-    output logic            [N_BANKS-1:0][VM_TAG_W-1:0] fill_ctx_tag,
-    output sst_l2_way_ref_t [N_BANKS-1:0]               fill_way_ref,
-    output sst_l2_dup_tag_t                             fill_dup_tag
+    output logic            [N_BANKS-1:0]                fill_valid,
+    output logic                                         fill_cancel,
+    output sst_l2_entry_t   [N_BANKS-1:0]                fill_entry,
+    output logic            [N_BANKS-1:0][CTX_TAG_W-1:0] fill_ctx_tag,
+    output sst_l2_way_ref_t [N_BANKS-1:0]                fill_way_ref,
+    output sst_l2_dup_tag_t                              fill_dup_tag
 );
 
   // ---------------------------------------------------------------------------
@@ -69,7 +72,7 @@ module sst_l2_mshr
   logic               [BACKOFF_W-1:0] backoff_q [N_MSHR];
   logic               [    VPN_W-1:0] vpn_q     [N_MSHR];
   logic               [   ASID_W-1:0] asid_q    [N_MSHR];
-  logic               [ VM_TAG_W-1:0] ctx_tag_q [N_MSHR];
+  logic               [CTX_TAG_W-1:0] ctx_tag_q [N_MSHR];
   sst_ctx_t                           ctx_q     [N_MSHR];
   sst_attr_t                          attr_q    [N_MSHR];
   sst_l2_way_ref_t                    way_ref_q [N_MSHR];

@@ -9,7 +9,9 @@
 module sst_l2_mshr_checker
   import sst_pkg::*;
   import sst_l2_pkg::*;
-(
+#(
+    parameter int unsigned CTX_TAG_W = VM_TAG_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -34,7 +36,7 @@ module sst_l2_mshr_checker
     input logic               [   DEST_W-1:0] waiters_q     [N_MSHR],
     input logic               [    VPN_W-1:0] vpn_q         [N_MSHR],
     input logic               [   ASID_W-1:0] asid_q        [N_MSHR],
-    input logic               [ VM_TAG_W-1:0] ctx_tag_q     [N_MSHR],
+    input logic               [CTX_TAG_W-1:0] ctx_tag_q     [N_MSHR],
     input logic                               result_valid_q,
     input sst_walk_rsp_t                      result_q
 );
@@ -152,7 +154,9 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind sst_l2_mshr sst_l2_mshr_checker u_checker (
+bind sst_l2_mshr sst_l2_mshr_checker #(
+    .CTX_TAG_W(CTX_TAG_W)
+) u_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .join_valid           (join_valid),
