@@ -70,13 +70,13 @@ module sst_l2_slice_cover
 
 endmodule
 
-bind sst_l2_slice sst_l2_slice_cover u_cover (
+bind sst_l2_slice_core sst_l2_slice_cover u_cover (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ring_slice_msg_valid(ring_slice_msg_valid),
     .ring_slice_msg      (ring_slice_msg),
     .slice_xbar_cpl      (slice_xbar_cpl),
     .slice_xbar_cpl_valid(slice_xbar_cpl_valid),
-    .bank_fill           (bank_fill),
-    .fill_cancel         (fill_cancel)
+    .bank_fill           (slice_bank_fill_valid),
+    .fill_cancel         (slice_bank_fill_cancel)
 );

@@ -6,14 +6,14 @@ module sst_l2_slice
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter int unsigned SLICE_ID = 0
+    parameter  int unsigned SLICE_ID  = 0,
+    // context-table entries, reduced only for the core's own layout
+    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
+    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
 ) (
     input logic     clk,
     input logic     rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only l2_enable is used here
     input sst_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // request from the crossbar
     input logic        xbar_slice_req_valid,
@@ -40,393 +40,151 @@ module sst_l2_slice
 );
 
   // ---------------------------------------------------------------------------
-  // Invalidation descriptors and MSHR epochs
+  // Core to array banks
   // ---------------------------------------------------------------------------
-  logic           [MAX_CORES-1:0] desc_active;
-  sst_fence_t     [MAX_CORES-1:0] desc_fence;
-  logic           [   N_MSHR-1:0] walk_sent;
-  logic                           check_valid;
-  logic           [MSHR_ID_W-1:0] check_mshr;
-  logic                           check_marked;
-  sst_cover_key_t                 check_key;
-  logic           [MAX_CORES-1:0] check_cover;
-  logic                           check_cover_arriving;
-  logic                           check_drop;
-  logic           [   N_MSHR-1:0] holder_wait;
+  logic                                                          slice_bank_read_valid;
+  logic          [    VPN_W-1:0]                                 slice_bank_read_vpn;
+  logic          [    VPN_W-1:0]                                 slice_bank_compare_vpn;
+  logic          [   ASID_W-1:0]                                 slice_bank_compare_asid;
+  logic          [CTX_TAG_W-1:0]                                 slice_bank_compare_ctx_tag;
+  sst_ctx_t                                                      slice_bank_compare_ctx;
+  logic          [          1:0][    N_BANKS-1:0]                slice_bank_compare_cover;
+  logic          [  N_BANKS-1:0]                                 slice_bank_fill_valid;
+  logic                                                          slice_bank_fill_cancel;
+  sst_l2_entry_t [  N_BANKS-1:0]                                 slice_bank_fill_entry;
+  logic          [  N_BANKS-1:0][  CTX_TAG_W-1:0]                slice_bank_fill_ctx_tag;
+  logic          [  N_BANKS-1:0]                                 slice_bank_fill_way_forced;
+  logic          [  N_BANKS-1:0][   WAY_ID_W-1:0]                slice_bank_fill_way;
+  logic                                                          slice_bank_clear_valid;
+  logic          [CTX_TAG_W-1:0]                                 slice_bank_clear_ctx_tag;
+  logic          [  N_BANKS-1:0][  DUP_ROW_W-1:0]                slice_bank_scan_row;
+  logic                                                          slice_bank_inval_clear_valid;
+  logic          [  N_BANKS-1:0][  DUP_ROW_W-1:0]                slice_bank_inval_clear_row;
+  logic          [  N_BANKS-1:0][ROW_ENTRIES-1:0]                slice_bank_inval_clear_hits;
+  logic                                                          slice_bank_flash_valid;
+  logic          [ CONTEXTS-1:0]                                 slice_bank_flash_scope;
 
-  // A result the pool marked counts as covered by every watched descriptor,
-  // so the MSHR waits for their retire before it walks again.
-  always_comb begin
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
-      check_cover[issuer] = check_marked || sst_fence_covers(desc_fence[issuer], check_key);
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Array banks to core
+  // ---------------------------------------------------------------------------
+  logic          [  N_BANKS-1:0]                                 bank_slice_hit;
+  logic          [  N_BANKS-1:0]                                 bank_slice_hit_covered;
+  logic          [  N_BANKS-1:0]                                 bank_slice_hit_dirty;
+  logic          [  N_BANKS-1:0][   WAY_ID_W-1:0]                bank_slice_hit_way;
+  sst_l2_entry_t [  N_BANKS-1:0]                                 bank_slice_hit_entry;
+  logic          [  N_BANKS-1:0][   WAY_ID_W-1:0]                bank_slice_fill_way_used;
+  logic          [  N_BANKS-1:0][ROW_ENTRIES-1:0]                bank_slice_scan_valid;
+  logic          [  N_BANKS-1:0][ROW_ENTRIES-1:0][CTX_TAG_W-1:0] bank_slice_scan_ctx_tag;
 
-  assign check_cover_arriving = check_marked || sst_fence_covers(ring_slice_msg.fence, check_key);
-
-  sst_walk_epoch #(
-      .N_HOLDERS(N_MSHR)
-  ) u_epoch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .arrive_valid        (ring_slice_msg_valid),
-      .arrive_msg          (ring_slice_msg),
-      .retire              (ring_retire),
-      .holder_send         (walk_sent),
-      .check_valid         (check_valid),
-      .check_holder        (check_mshr),
-      .check_cover         (check_cover),
-      .check_cover_arriving(check_cover_arriving),
-      .check_drop          (check_drop),
-      .holder_wait         (holder_wait),
-      .desc_active         (desc_active),
-      .desc_fence          (desc_fence)
+  // ---------------------------------------------------------------------------
+  // Core
+  // ---------------------------------------------------------------------------
+  sst_l2_slice_core #(
+      .SLICE_ID(SLICE_ID),
+      .CONTEXTS(CONTEXTS)
+  ) u_core (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .cfg                         (cfg),
+      .xbar_slice_req_valid        (xbar_slice_req_valid),
+      .xbar_slice_req              (xbar_slice_req),
+      .slice_xbar_lookup_valid     (slice_xbar_lookup_valid),
+      .slice_xbar_lookup           (slice_xbar_lookup),
+      .slice_xbar_cpl_valid        (slice_xbar_cpl_valid),
+      .slice_xbar_cpl              (slice_xbar_cpl),
+      .slice_pool_walk_valid       (slice_pool_walk_valid),
+      .slice_pool_walk             (slice_pool_walk),
+      .pool_slice_walk_ready       (pool_slice_walk_ready),
+      .pool_slice_rsp_valid        (pool_slice_rsp_valid),
+      .pool_slice_rsp              (pool_slice_rsp),
+      .ring_slice_msg_valid        (ring_slice_msg_valid),
+      .ring_slice_msg              (ring_slice_msg),
+      .ring_retire                 (ring_retire),
+      .slice_ring_done             (slice_ring_done),
+      .slice_bank_read_valid       (slice_bank_read_valid),
+      .slice_bank_read_vpn         (slice_bank_read_vpn),
+      .slice_bank_compare_vpn      (slice_bank_compare_vpn),
+      .slice_bank_compare_asid     (slice_bank_compare_asid),
+      .slice_bank_compare_ctx_tag  (slice_bank_compare_ctx_tag),
+      .slice_bank_compare_ctx      (slice_bank_compare_ctx),
+      .slice_bank_compare_cover    (slice_bank_compare_cover),
+      .bank_slice_hit              (bank_slice_hit),
+      .bank_slice_hit_covered      (bank_slice_hit_covered),
+      .bank_slice_hit_dirty        (bank_slice_hit_dirty),
+      .bank_slice_hit_way          (bank_slice_hit_way),
+      .bank_slice_hit_entry        (bank_slice_hit_entry),
+      .slice_bank_fill_valid       (slice_bank_fill_valid),
+      .slice_bank_fill_cancel      (slice_bank_fill_cancel),
+      .slice_bank_fill_entry       (slice_bank_fill_entry),
+      .slice_bank_fill_ctx_tag     (slice_bank_fill_ctx_tag),
+      .slice_bank_fill_way_forced  (slice_bank_fill_way_forced),
+      .slice_bank_fill_way         (slice_bank_fill_way),
+      .bank_slice_fill_way_used    (bank_slice_fill_way_used),
+      .slice_bank_clear_valid      (slice_bank_clear_valid),
+      .slice_bank_clear_ctx_tag    (slice_bank_clear_ctx_tag),
+      .slice_bank_scan_row         (slice_bank_scan_row),
+      .bank_slice_scan_valid       (bank_slice_scan_valid),
+      .bank_slice_scan_ctx_tag     (bank_slice_scan_ctx_tag),
+      .slice_bank_inval_clear_valid(slice_bank_inval_clear_valid),
+      .slice_bank_inval_clear_row  (slice_bank_inval_clear_row),
+      .slice_bank_inval_clear_hits (slice_bank_inval_clear_hits),
+      .slice_bank_flash_valid      (slice_bank_flash_valid),
+      .slice_bank_flash_scope      (slice_bank_flash_scope)
   );
 
   // ---------------------------------------------------------------------------
-  // Request register
+  // Array banks
   // ---------------------------------------------------------------------------
-  logic        read_valid_q;
-  sst_l2_req_t read_req_q;
-
-  // kept apart from the banks' read-enable copies, which share its input
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_valid_q <= 1'b0;
-    else read_valid_q <= xbar_slice_req_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (xbar_slice_req_valid) read_req_q <= xbar_slice_req;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read stage: context match
-  // ---------------------------------------------------------------------------
-  logic                            compare_valid_q;
-  sst_l2_req_t                     compare_req_q;
-  logic        [     VM_TAG_W-1:0] compare_ctx_tag_q;
-  logic        [     VM_TAG_W-1:0] read_ctx_tag;
-  logic                            ctx_alloc;
-  logic        [     VM_TAG_W-1:0] ctx_alloc_tag;
-  logic        [VM_TABLE_SIZE-1:0] mshr_pinned;
-  logic        [VM_TABLE_SIZE-1:0] ctx_pinned;
-
-  // The compare-stage tag is pinned along with every tag a live MSHR holds,
-  // because that request may still allocate an MSHR under it.
-  assign ctx_pinned = mshr_pinned
-      | (compare_valid_q ? (VM_TABLE_SIZE'(1'b1) << compare_ctx_tag_q) : '0);
-
-  logic            [VM_TABLE_SIZE-1:0] ctx_valid;
-  sst_l2_ctx_key_t                     ctx_key   [VM_TABLE_SIZE];
-
-  sst_l2_ctx_table u_ctx_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lookup_valid  (read_valid_q),
-      .lookup_ctx    (read_req_q.ctx),
-      .lookup_ctx_tag(read_ctx_tag),
-      .pinned        (ctx_pinned),
-      .alloc_valid   (ctx_alloc),
-      .alloc_ctx_tag (ctx_alloc_tag),
-      .table_valid   (ctx_valid),
-      .table_key     (ctx_key)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) compare_valid_q <= 1'b0;
-    else compare_valid_q <= read_valid_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read stage: coverage by active invalidations
-  // ---------------------------------------------------------------------------
-  // A hit entry matches the request above its combined page size, so its
-  // coverage depends only on its first-stage size and global bit. Both are
-  // unknown until the compare, so every pair is tested here and the compare
-  // selects one. A message arriving now is taken from the ring directly.
-  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] read_cover;
-  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q;
-
-  always_comb begin
-    sst_fence_t     fence;
-    sst_cover_key_t key;
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
-      fence = desc_fence[issuer];
-      if (ring_slice_msg_valid && ring_slice_msg.issuer == CORE_ID_W'(issuer)) begin
-        fence = ring_slice_msg.fence;
-      end
-      for (int unsigned is_global = 0; is_global < 2; is_global++) begin
-        for (int unsigned level = 0; level < N_BANKS; level++) begin
-          key.virt                             = read_req_q.ctx.virt;
-          key.vmid                             = read_req_q.ctx.vmid;
-          key.asid                             = read_req_q.ctx.asid;
-          key.is_global                        = is_global[0];
-          key.vpn                              = read_req_q.vpn;
-          key.s1_level                         = sst_level_e'(level);
-          read_cover[issuer][is_global][level] = sst_fence_covers(fence, key);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      compare_req_q     <= read_req_q;
-      compare_ctx_tag_q <= read_ctx_tag;
-      compare_cover_q   <= read_cover;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Arrays
-  // ---------------------------------------------------------------------------
-  logic            [      N_BANKS-1:0]                                bank_hit;
-  logic            [      N_BANKS-1:0]                                bank_hit_dirty;
-  logic            [      N_BANKS-1:0]                                bank_hit_covered;
-  logic            [              1:0][    N_BANKS-1:0]               cover_active;
-  logic            [     WAY_ID_W-1:0]                                bank_hit_way      [N_BANKS];
-  sst_l2_entry_t                                                      bank_hit_entry    [N_BANKS];
-  logic            [      N_BANKS-1:0]                                bank_fill;
-  logic            [      N_BANKS-1:0][   WAY_ID_W-1:0]               bank_fill_way;
-
-  // invalidation engine to the banks
-  logic            [      N_BANKS-1:0][  DUP_ROW_W-1:0]               scan_row;
-  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0]               scan_valid;
-  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0][VM_TAG_W-1:0] scan_ctx_tag;
-  logic                                                               inval_clear_valid;
-  logic            [      N_BANKS-1:0][  DUP_ROW_W-1:0]               inval_clear_row;
-  logic            [      N_BANKS-1:0][ROW_ENTRIES-1:0]               inval_clear_hits;
-  logic                                                               flash_valid;
-  logic            [VM_TABLE_SIZE-1:0]                                flash_scope;
-
-  logic            [      N_BANKS-1:0]                                fill_valid;
-  logic                                                               fill_cancel;
-  sst_l2_entry_t   [      N_BANKS-1:0]                                fill_entry;
-  logic            [      N_BANKS-1:0][   VM_TAG_W-1:0]               fill_ctx_tag;
-  sst_l2_way_ref_t [      N_BANKS-1:0]                                fill_way_ref;
-  sst_l2_dup_tag_t                                                    fill_dup_tag;
-  logic                                                               fill_write;
-
-  assign fill_write = |bank_fill;
-
+  // The read-enable flops of every bank load the request valid straight from
+  // the slice input, so it does not pass through the core.
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
-    assign bank_fill[bank] = fill_valid[bank] && cfg.l2_enable;
-
     localparam int unsigned ENTRIES = BANK_ROW_SETS[bank] * BANK_WAYS[bank];
 
     sst_l2_array #(
         .SETS     (BANK_SETS[bank]),
         .WAYS     (BANK_WAYS[bank]),
         .INDEX_LSB(BANK_LSB[bank]),
-        .ROW_SETS (BANK_ROW_SETS[bank])
+        .ROW_SETS (BANK_ROW_SETS[bank]),
+        .CONTEXTS (CONTEXTS)
     ) u_array (
-        .clk(clk),
-        .rst_n(rst_n),
-        .enable(cfg.l2_enable),
-        .request_valid(xbar_slice_req_valid),
-        .read_valid(read_valid_q),
-        .read_vpn(read_req_q.vpn),
-        .compare_vpn(compare_req_q.vpn),
-        .compare_asid(compare_req_q.ctx.asid),
-        .compare_ctx_tag(compare_ctx_tag_q),
-        .compare_ctx(compare_req_q.ctx),
-        .compare_cover(cover_active),
-        .hit(bank_hit[bank]),
-        .hit_covered(bank_hit_covered[bank]),
-        .hit_dirty(bank_hit_dirty[bank]),
-        .hit_way(bank_hit_way[bank]),
-        .hit_entry(bank_hit_entry[bank]),
-        .fill_valid(bank_fill[bank]),
-        .fill_cancel(fill_cancel),
-        .fill_entry(fill_entry[bank]),
-        .fill_ctx_tag(fill_ctx_tag[bank]),
-        .fill_way_forced(fill_way_ref[bank].valid && (fill_way_ref[bank].bank == BANK_ID_W'(unsigned'(bank)))),
-        .fill_way(fill_way_ref[bank].way),
-        .fill_way_used(bank_fill_way[bank]),
-        .clear_valid(ctx_alloc),
-        .clear_ctx_tag(ctx_alloc_tag),
-        .scan_row(scan_row[bank]),
-        .scan_valid(scan_valid[bank][ENTRIES-1:0]),
-        .scan_ctx_tag(scan_ctx_tag[bank][ENTRIES-1:0]),
-        .inval_clear_valid(inval_clear_valid),
-        .inval_clear_row(inval_clear_row[bank]),
-        .inval_clear_hits(inval_clear_hits[bank][ENTRIES-1:0]),
-        .flash_valid(flash_valid),
-        .flash_scope(flash_scope)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .enable           (cfg.l2_enable),
+        .request_valid    (xbar_slice_req_valid),
+        .read_valid       (slice_bank_read_valid),
+        .read_vpn         (slice_bank_read_vpn),
+        .compare_vpn      (slice_bank_compare_vpn),
+        .compare_asid     (slice_bank_compare_asid),
+        .compare_ctx_tag  (slice_bank_compare_ctx_tag),
+        .compare_ctx      (slice_bank_compare_ctx),
+        .compare_cover    (slice_bank_compare_cover),
+        .hit              (bank_slice_hit[bank]),
+        .hit_covered      (bank_slice_hit_covered[bank]),
+        .hit_dirty        (bank_slice_hit_dirty[bank]),
+        .hit_way          (bank_slice_hit_way[bank]),
+        .hit_entry        (bank_slice_hit_entry[bank]),
+        .fill_valid       (slice_bank_fill_valid[bank]),
+        .fill_cancel      (slice_bank_fill_cancel),
+        .fill_entry       (slice_bank_fill_entry[bank]),
+        .fill_ctx_tag     (slice_bank_fill_ctx_tag[bank]),
+        .fill_way_forced  (slice_bank_fill_way_forced[bank]),
+        .fill_way         (slice_bank_fill_way[bank]),
+        .fill_way_used    (bank_slice_fill_way_used[bank]),
+        .clear_valid      (slice_bank_clear_valid),
+        .clear_ctx_tag    (slice_bank_clear_ctx_tag),
+        .scan_row         (slice_bank_scan_row[bank]),
+        .scan_valid       (bank_slice_scan_valid[bank][ENTRIES-1:0]),
+        .scan_ctx_tag     (bank_slice_scan_ctx_tag[bank][ENTRIES-1:0]),
+        .inval_clear_valid(slice_bank_inval_clear_valid),
+        .inval_clear_row  (slice_bank_inval_clear_row[bank]),
+        .inval_clear_hits (slice_bank_inval_clear_hits[bank][ENTRIES-1:0]),
+        .flash_valid      (slice_bank_flash_valid),
+        .flash_scope      (slice_bank_flash_scope)
     );
 
     if (ENTRIES < ROW_ENTRIES) begin : g_scan_tie
-      assign scan_valid[bank][ROW_ENTRIES-1:ENTRIES]   = '0;
-      assign scan_ctx_tag[bank][ROW_ENTRIES-1:ENTRIES] = '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Invalidation engine
-  // ---------------------------------------------------------------------------
-  sst_inval_engine u_inval_engine (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ring_slice_msg_valid(ring_slice_msg_valid),
-      .ring_slice_msg      (ring_slice_msg),
-      .slice_ring_done     (slice_ring_done),
-      .desc_fence          (desc_fence),
-      .ctx_valid           (ctx_valid),
-      .ctx_key             (ctx_key),
-      .fill_bank           (bank_fill),
-      .fill_cancel         (fill_cancel),
-      .fill_dup_tag        (fill_dup_tag),
-      .fill_way            (bank_fill_way),
-      .scan_row            (scan_row),
-      .scan_valid          (scan_valid),
-      .scan_ctx_tag        (scan_ctx_tag),
-      .inval_clear_valid   (inval_clear_valid),
-      .inval_clear_row     (inval_clear_row),
-      .inval_clear_hits    (inval_clear_hits),
-      .flash_valid         (flash_valid),
-      .flash_scope         (flash_scope)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Compare stage: bank select, D set preferred
-  // ---------------------------------------------------------------------------
-  logic          [  N_BANKS-1:0] bank_candidates;
-  logic          [  N_BANKS-1:0] bank_select;
-  sst_l2_entry_t                 hit_entry;
-  logic          [BANK_ID_W-1:0] hit_bank;
-  logic          [ WAY_ID_W-1:0] hit_way;
-  logic                          hit_any;
-  logic                          hit_dirty;
-  logic                          is_store;
-  logic                          hit_use;
-  logic                          hit_covered;
-  logic                          hit_given;
-  logic                          miss;
-
-  assign bank_candidates = (|(bank_hit & bank_hit_dirty)) ? (bank_hit & bank_hit_dirty) : bank_hit;
-  assign bank_select     = bank_candidates & ~(bank_candidates - 1'b1);
-
-  always_comb begin
-    hit_entry   = '0;
-    hit_bank    = '0;
-    hit_way     = '0;
-    hit_covered = 1'b0;
-    for (int unsigned bank = 0; bank < N_BANKS; bank++) begin
-      if (bank_select[bank]) begin
-        hit_entry   = hit_entry | bank_hit_entry[bank];
-        hit_bank    = hit_bank | BANK_ID_W'(bank);
-        hit_way     = hit_way | bank_hit_way[bank];
-        hit_covered = hit_covered | bank_hit_covered[bank];
-      end
-    end
-  end
-
-  // A hit that an active invalidation covers is answered as a miss, because
-  // the engine may not have reached its entry yet. The covered pairs are
-  // merged over the issuers ahead of the compare, and every way looks up its
-  // own pair, so the selected entry is not on the path.
-  always_comb begin
-    cover_active = '0;
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
-      if (desc_active[issuer]) cover_active = cover_active | compare_cover_q[issuer];
-    end
-  end
-
-  assign hit_any   = cfg.l2_enable && (|bank_hit);
-  assign hit_dirty = |(bank_hit & bank_hit_dirty);
-  assign is_store  = (compare_req_q.attr.access == ACCESS_STORE);
-  assign hit_use   = hit_any && (hit_dirty || !is_store);
-  assign hit_given = hit_use && !hit_covered;
-  assign miss      = compare_valid_q && !hit_given;
-
-  // ---------------------------------------------------------------------------
-  // MSHRs
-  // ---------------------------------------------------------------------------
-  logic            mshr_match;
-  logic            mshr_free;
-  logic            mshr_join;
-  logic            mshr_alloc;
-  logic            retry;
-  sst_l2_way_ref_t alloc_way_ref;
-
-  assign mshr_join           = miss && mshr_match;
-  assign mshr_alloc          = miss && !mshr_match && mshr_free;
-  assign retry               = miss && !mshr_match && !mshr_free;
-
-  // a store that found only D-clear entries overwrites the chosen one
-  assign alloc_way_ref.valid = hit_any && is_store && !hit_dirty;
-  assign alloc_way_ref.bank  = hit_bank;
-  assign alloc_way_ref.way   = hit_way;
-
-  sst_l2_mshr #(
-      .SLICE_ID(SLICE_ID)
-  ) u_mshr (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .lookup_vpn           (compare_req_q.vpn),
-      .lookup_asid          (compare_req_q.ctx.asid),
-      .lookup_ctx_tag       (compare_ctx_tag_q),
-      .lookup_match         (mshr_match),
-      .free_valid           (mshr_free),
-      .join_valid           (mshr_join),
-      .alloc_valid          (mshr_alloc),
-      .waiter_l1            (compare_req_q.l1),
-      .waiter_entry         (compare_req_q.entry),
-      .alloc_attr           (compare_req_q.attr),
-      .alloc_ctx            (compare_req_q.ctx),
-      .alloc_way_ref        (alloc_way_ref),
-      .pinned               (mshr_pinned),
-      .slice_pool_walk_valid(slice_pool_walk_valid),
-      .slice_pool_walk      (slice_pool_walk),
-      .pool_slice_walk_ready(pool_slice_walk_ready),
-      .pool_slice_rsp_valid (pool_slice_rsp_valid),
-      .pool_slice_rsp       (pool_slice_rsp),
-      .walk_sent            (walk_sent),
-      .check_valid          (check_valid),
-      .check_mshr           (check_mshr),
-      .check_marked         (check_marked),
-      .check_key            (check_key),
-      .check_drop           (check_drop),
-      .holder_wait          (holder_wait),
-      .slice_xbar_cpl_valid (slice_xbar_cpl_valid),
-      .slice_xbar_cpl       (slice_xbar_cpl),
-      .fill_valid           (fill_valid),
-      .fill_cancel          (fill_cancel),
-      .fill_entry           (fill_entry),
-      .fill_ctx_tag         (fill_ctx_tag),
-      .fill_way_ref         (fill_way_ref),
-      .fill_dup_tag         (fill_dup_tag)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Lookup lane
-  // ---------------------------------------------------------------------------
-  sst_leaf_t hit_leaf;
-
-  always_comb begin
-    hit_leaf = hit_entry.leaf;
-    hit_leaf.ppn =
-        sst_page_in_leaf(hit_entry.leaf.ppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
-    hit_leaf.gppn =
-        sst_page_in_leaf(hit_entry.leaf.gppn, PPN_W'(compare_req_q.vpn), hit_entry.leaf.level);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) slice_xbar_lookup_valid <= 1'b0;
-    else slice_xbar_lookup_valid <= compare_valid_q && (hit_given || retry);
-  end
-
-  always_ff @(posedge clk) begin
-    if (compare_valid_q) begin
-      slice_xbar_lookup.l1                          <= compare_req_q.l1;
-      slice_xbar_lookup.entry                       <= compare_req_q.entry;
-      slice_xbar_lookup.rsp.retry                   <= retry;
-      slice_xbar_lookup.rsp.result.fault            <= FAULT_NONE;
-      slice_xbar_lookup.rsp.result.fault_gpa        <= '0;
-      slice_xbar_lookup.rsp.result.fault_implicit   <= 1'b0;
-      slice_xbar_lookup.rsp.result.ad_write_checked <= 1'b0;
-      slice_xbar_lookup.rsp.result.leaf             <= retry ? '0 : hit_leaf;
+      assign bank_slice_scan_valid[bank][ROW_ENTRIES-1:ENTRIES]   = '0;
+      assign bank_slice_scan_ctx_tag[bank][ROW_ENTRIES-1:ENTRIES] = '0;
     end
   end
 

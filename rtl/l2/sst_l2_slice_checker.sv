@@ -1,5 +1,5 @@
 // =============================================================================
-// sst_l2_slice_checker.sv : assertions bound into the L2 slice
+// sst_l2_slice_checker.sv : assertions bound into the L2 slice core
 // =============================================================================
 
 // Inputs are read only by assertions, which lint does not count as a use. The
@@ -9,7 +9,9 @@
 module sst_l2_slice_checker
   import sst_pkg::*;
   import sst_l2_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS = VM_TABLE_SIZE
+) (
     input logic clk,
     input logic rst_n,
 
@@ -40,10 +42,10 @@ module sst_l2_slice_checker
     input logic          [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q,
 
     // context table
-    input logic            [VM_TABLE_SIZE-1:0] ctx_valid,
-    input sst_l2_ctx_key_t                     ctx_key         [VM_TABLE_SIZE],
-    input logic                                ctx_alloc,
-    input logic                                ctx_victim_valid,
+    input logic            [CONTEXTS-1:0] ctx_valid,
+    input sst_l2_ctx_key_t                ctx_key         [CONTEXTS],
+    input logic                           ctx_alloc,
+    input logic                           ctx_victim_valid,
 
     // MSHRs
     input logic               [   N_MSHR-1:0] mshr_busy,
@@ -373,8 +375,8 @@ module sst_l2_slice_checker
 
   always_comb begin
     ctx_duplicate = 1'b0;
-    for (int unsigned first = 0; first < VM_TABLE_SIZE; first++) begin
-      for (int unsigned second = first + 1; second < VM_TABLE_SIZE; second++) begin
+    for (int unsigned first = 0; first < CONTEXTS; first++) begin
+      for (int unsigned second = first + 1; second < CONTEXTS; second++) begin
         if (ctx_valid[first] && ctx_valid[second] && ctx_key[first] == ctx_key[second])
           ctx_duplicate = 1'b1;
       end
@@ -393,7 +395,9 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind sst_l2_slice sst_l2_slice_checker u_checker (
+bind sst_l2_slice_core sst_l2_slice_checker #(
+    .CONTEXTS(CONTEXTS)
+) u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .xbar_slice_req_valid   (xbar_slice_req_valid),
@@ -418,7 +422,7 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .compare_cover_q        (compare_cover_q),
     .ctx_valid              (u_ctx_table.valid_q),
     .ctx_key                (u_ctx_table.key_q),
-    .ctx_alloc              (ctx_alloc),
+    .ctx_alloc              (slice_bank_clear_valid),
     .ctx_victim_valid       (u_ctx_table.victim_grant_valid),
     .mshr_busy              (u_mshr.busy),
     .mshr_match             (u_mshr.match),
@@ -428,7 +432,7 @@ bind sst_l2_slice sst_l2_slice_checker u_checker (
     .mshr_result_valid      (u_mshr.result_valid_q),
     .mshr_result            (u_mshr.result_q),
     .fill_write             (fill_write),
-    .fill_cancel            (fill_cancel),
+    .fill_cancel            (slice_bank_fill_cancel),
     .holder_wait            (holder_wait),
     .mshr_drop              (u_mshr.drop),
     .mshr_complete          (u_mshr.complete),

@@ -9,6 +9,7 @@ rtl/l2/sst_l2_array.sv
 rtl/l2/sst_l2_ctx_table.sv
 rtl/l2/sst_l2_mshr.sv
 rtl/l2/sst_inval_engine.sv
+rtl/l2/sst_l2_slice_core.sv
 rtl/l2/sst_l2_slice.sv
 rtl/l2/sst_l2_slice_checker.sv
 rtl/l2/sst_l2_mshr_checker.sv

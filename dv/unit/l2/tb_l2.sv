@@ -1011,7 +1011,7 @@ module tb_l2;
       check_walk_result();
       check_completion();
       issued_id[cycle%8] = req_valid ? id_of(req.l1, req.entry) : -1;
-      if (u_dut.fill_write && u_dut.fill_cancel) cancels_seen++;
+      if (u_dut.u_core.fill_write && u_dut.u_core.slice_bank_fill_cancel) cancels_seen++;
     end
     plan_next_cycle();
   end
@@ -1707,7 +1707,8 @@ module tb_l2;
     send_fence(13, FENCE_VS_ASID, first, '0, arrival);
     send_fence(14, FENCE_VS_ASID, second, '0, arrival + 41);
     repeat (60) @(posedge clk);
-    if (u_dut.u_inval_engine.sweep_end_row_q[13] == u_dut.u_inval_engine.sweep_end_row_q[14])
+    if (u_dut.u_core.u_inval_engine.sweep_end_row_q[13]
+        == u_dut.u_core.u_inval_engine.sweep_end_row_q[14])
       fail("two sweeps: both fences joined at one row");
     wait_quiet();
     measure("ASID", 13);
@@ -1801,11 +1802,11 @@ module tb_l2;
 
   for (genvar bank = 0; bank < sst_l2_pkg::N_BANKS; bank++) begin : g_collision
     always @(posedge clk) begin
-      if (rst_n && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.read_enable
-          && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_enable
-          && u_dut.u_inval_engine.g_dup_bank[bank].u_ram.read_addr
-          == u_dut.u_inval_engine.g_dup_bank[bank].u_ram.write_addr) begin
-        if (u_dut.u_inval_engine.read_sweep_q) sweep_collisions[bank]++;
+      if (rst_n && u_dut.u_core.u_inval_engine.g_dup_bank[bank].u_ram.read_enable
+          && u_dut.u_core.u_inval_engine.g_dup_bank[bank].u_ram.write_enable
+          && u_dut.u_core.u_inval_engine.g_dup_bank[bank].u_ram.read_addr
+          == u_dut.u_core.u_inval_engine.g_dup_bank[bank].u_ram.write_addr) begin
+        if (u_dut.u_core.u_inval_engine.read_sweep_q) sweep_collisions[bank]++;
         else va_collisions[bank]++;
       end
       if (rst_n && u_dut.g_bank[bank].u_array.u_ram.read_enable
@@ -1858,7 +1859,7 @@ module tb_l2;
 
         // the sweep chooses row pointer p + 10 twenty cycles after the arrival
         // and reads it in the next cycle
-        row = (int'(u_dut.u_inval_engine.sweep_row_q) + 10) % dup_rows(level);
+        row = (int'(u_dut.u_core.u_inval_engine.sweep_row_q) + 10) % dup_rows(level);
         for (int row_set = 0; row_set < sst_l2_pkg::BANK_ROW_SETS[level]; row_set++) begin
           for (int page = 0; page < 3; page++) begin
             send(row_set * 3 + page, page_in_row(level, row, row_set, page), fenced, ACCESS_LOAD);
