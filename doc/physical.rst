@@ -210,10 +210,15 @@ leaves the banks at full geometry, so the slice is not laid out whole. The
 payload macro. Each of its 1,024 entries selects the flash scope by its
 5-bit context tag, and these selects make up most of the bank, so the bank
 is laid out with a context table of 4 entries and 2-bit tags, through its
-parameter ``CONTEXTS``. This parameter serves the layout only. The slice
-never sets it, so every build has 32 entries. The rest of the slice (the
-lookup pipeline, the superpage banks, the invalidation engine with its 40
-duplicate-tag macros, the MSHRs and the context table) has no layout run.
+parameter ``CONTEXTS``. The rest of the slice (the lookup pipeline, the
+invalidation engine with its 40 duplicate-tag macros, the MSHRs and the
+context table) is the module ``sst_l2_slice_core``, and ``sst_l2_slice``
+holds only the core and the four banks. The core's ports are the slice's
+own and the signals to and from the banks, so it can be laid out apart. The
+core and the slice take the same ``CONTEXTS`` parameter and pass it to the
+context table, the MSHRs, the invalidation engine and the banks. This
+parameter serves the layout only. The top never sets it, so every build has
+32 entries. The core has no layout run.
 
 The bank's ports lie inside the slice, so ``syn/sst.sdc`` gives them the
 budgets of the slice paths that cross them, as the share of the period used

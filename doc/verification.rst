@@ -423,7 +423,7 @@ by name, and the builds they run on are those of the test list.
        ``c_fence_g_vmid``, ``c_fence_g_all``
    * - Every fence type at a slice node
      - as above, ``unit-l2``
-     - ``sst_l2_slice``: the same seven points
+     - ``sst_l2_slice_core``: the same seven points
    * - Every fence type at the walker-pool node
      - as above, ``unit-walker``
      - ``sst_walker_pool``: the same seven points
@@ -453,7 +453,7 @@ by name, and the builds they run on are those of the test list.
        ``c_fill_512g``
    * - The L2 4 KiB array and every superpage bank
      - ``single_stage``, ``nested``, ``unit-l2``
-     - ``sst_l2_slice``: ``c_fill_4k``, ``c_fill_2m``, ``c_fill_1g``,
+     - ``sst_l2_slice_core``: ``c_fill_4k``, ``c_fill_2m``, ``c_fill_1g``,
        ``c_fill_512g``
    * - Every level of the non-leaf walk caches and every G-stage leaf size in
        the guest page-table page cache
@@ -464,7 +464,7 @@ by name, and the builds they run on are those of the test list.
        ``c_ptp_1g``, ``c_ptp_512g``
    * - An MSHR merges misses from several L1s
      - ``same_page_all_cores``
-     - ``sst_l2_slice``: ``c_mshr_merge_l1s``
+     - ``sst_l2_slice_core``: ``c_mshr_merge_l1s``
    * - An L1 miss entry merges several requests
      - ``merged_permissions``
      - ``sst_l1_tlb``: ``c_merged_completion``
