@@ -6,10 +6,13 @@ module sst_l2_mshr
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter  int unsigned SLICE_ID  = 0,
-    // context-table entries, reduced only for the slice core's own layout
-    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
-    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
+    parameter  int unsigned SLICE_ID     = 0,
+    // context-table entries and MSHRs, reduced only for the slice core's own
+    // layout
+    parameter  int unsigned CONTEXTS     = VM_TABLE_SIZE,
+    parameter  int unsigned MSHRS        = N_MSHR,
+    localparam int unsigned CTX_TAG_W    = $clog2(CONTEXTS),
+    localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,13 +46,13 @@ module sst_l2_mshr
     input sst_walk_rsp_t pool_slice_rsp,
 
     // epoch checking: sends, the result check and the re-send hold
-    output logic           [   N_MSHR-1:0] walk_sent,
-    output logic                           check_valid,
-    output logic           [MSHR_ID_W-1:0] check_mshr,
-    output logic                           check_marked,
-    output sst_cover_key_t                 check_key,
-    input  logic                           check_drop,
-    input  logic           [   N_MSHR-1:0] holder_wait,
+    output logic           [       MSHRS-1:0] walk_sent,
+    output logic                              check_valid,
+    output logic           [MSHR_INDEX_W-1:0] check_mshr,
+    output logic                              check_marked,
+    output sst_cover_key_t                    check_key,
+    input  logic                              check_drop,
+    input  logic           [       MSHRS-1:0] holder_wait,
 
     // completion lane
     output logic          slice_xbar_cpl_valid,
@@ -67,23 +70,23 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
-  sst_l2_mshr_state_e                 state_q   [N_MSHR];
-  logic               [   DEST_W-1:0] waiters_q [N_MSHR];
-  logic               [BACKOFF_W-1:0] backoff_q [N_MSHR];
-  logic               [    VPN_W-1:0] vpn_q     [N_MSHR];
-  logic               [   ASID_W-1:0] asid_q    [N_MSHR];
-  logic               [CTX_TAG_W-1:0] ctx_tag_q [N_MSHR];
-  sst_ctx_t                           ctx_q     [N_MSHR];
-  sst_attr_t                          attr_q    [N_MSHR];
-  sst_l2_way_ref_t                    way_ref_q [N_MSHR];
-  logic               [  L1_ID_W-1:0] first_l1_q[N_MSHR];
+  sst_l2_mshr_state_e                 state_q   [MSHRS];
+  logic               [   DEST_W-1:0] waiters_q [MSHRS];
+  logic               [BACKOFF_W-1:0] backoff_q [MSHRS];
+  logic               [    VPN_W-1:0] vpn_q     [MSHRS];
+  logic               [   ASID_W-1:0] asid_q    [MSHRS];
+  logic               [CTX_TAG_W-1:0] ctx_tag_q [MSHRS];
+  sst_ctx_t                           ctx_q     [MSHRS];
+  sst_attr_t                          attr_q    [MSHRS];
+  sst_l2_way_ref_t                    way_ref_q [MSHRS];
+  logic               [  L1_ID_W-1:0] first_l1_q[MSHRS];
 
-  logic               [   N_MSHR-1:0] busy;
-  logic               [   N_MSHR-1:0] pending;
+  logic               [    MSHRS-1:0] busy;
+  logic               [    MSHRS-1:0] pending;
 
   always_comb begin
     pinned = '0;
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
+    for (int unsigned id = 0; id < MSHRS; id++) begin
       busy[id]    = (state_q[id] != MSHR_FREE);
       pending[id] = (state_q[id] == MSHR_PENDING);
       if (busy[id]) pinned[ctx_tag_q[id]] = 1'b1;
@@ -93,16 +96,16 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // Lookup match and free slot
   // ---------------------------------------------------------------------------
-  logic [N_MSHR-1:0]    match;
-  logic [MSHR_ID_W-1:0] lookup_match_id;
-  logic [N_MSHR-1:0]    free_select;
+  logic [       MSHRS-1:0] match;
+  logic [MSHR_INDEX_W-1:0] lookup_match_id;
+  logic [       MSHRS-1:0] free_select;
 
   always_comb begin
     lookup_match_id = '0;
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
+    for (int unsigned id = 0; id < MSHRS; id++) begin
       match[id] = busy[id] && (vpn_q[id] == lookup_vpn) && (ctx_tag_q[id] == lookup_ctx_tag)
           && (asid_q[id] == lookup_asid);
-      if (match[id]) lookup_match_id = lookup_match_id | MSHR_ID_W'(id);
+      if (match[id]) lookup_match_id = lookup_match_id | MSHR_INDEX_W'(id);
     end
   end
 
@@ -113,14 +116,22 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // Result stage
   // ---------------------------------------------------------------------------
-  logic          result_valid_q;
+  logic                             result_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // the slice field is decoded by the top level
-  sst_walk_rsp_t result_q;
+  sst_walk_rsp_t                    result_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          complete;
-  logic          rewalk;
-  logic          drop;
+  logic                             complete;
+  logic                             rewalk;
+  logic                             drop;
+
+  // The walk's MSHR field keeps its package width, and a reduced build uses
+  // only its low bits.
+  logic          [MSHR_INDEX_W-1:0] response_id;
+  logic          [MSHR_INDEX_W-1:0] result_id;
+
+  assign response_id = pool_slice_rsp.mshr[MSHR_INDEX_W-1:0];
+  assign result_id   = result_q.mshr[MSHR_INDEX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) result_valid_q <= 1'b0;
@@ -148,13 +159,13 @@ module sst_l2_mshr
   sst_cover_key_t response_key;
   sst_cover_key_t result_key_q;
 
-  assign response_ctx = ctx_q[pool_slice_rsp.mshr];
+  assign response_ctx = ctx_q[response_id];
   assign response_leaf = pool_slice_rsp.result.leaf;
   assign response_usable = !pool_slice_rsp.rewalk && (pool_slice_rsp.result.fault == FAULT_NONE);
   assign response_key.virt = response_ctx.virt;
   assign response_key.vmid = response_ctx.vmid;
   assign response_key.asid = response_ctx.asid;
-  assign response_key.vpn = vpn_q[pool_slice_rsp.mshr];
+  assign response_key.vpn = vpn_q[response_id];
   assign response_key.is_global = response_usable && response_leaf.s1_perm.g;
   assign response_key.s1_level = response_usable ? response_leaf.s1_level : LEVEL_512G;
 
@@ -174,7 +185,7 @@ module sst_l2_mshr
   // Result check
   // ---------------------------------------------------------------------------
   assign check_valid  = result_valid_q;
-  assign check_mshr   = result_q.mshr;
+  assign check_mshr   = result_id;
   assign check_marked = result_q.dropped;
   assign check_key    = result_key_q;
 
@@ -183,13 +194,15 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   // The walk request is held in an output register to keep it stable until
   // the pool takes it, even when other MSHRs become pending.
-  logic [   N_MSHR-1:0] dispatch_grant;
-  logic                 dispatch_grant_valid;
-  logic [MSHR_ID_W-1:0] dispatch_id;
-  logic                 dispatch_load;
+  logic [       MSHRS-1:0] dispatch_grant;
+  logic                    dispatch_grant_valid;
+  logic [MSHR_INDEX_W-1:0] dispatch_id;
+  logic [   MSHR_ID_W-1:0] dispatch_mshr;
+  logic [MSHR_INDEX_W-1:0] walk_id;
+  logic                    dispatch_load;
 
   sst_rr_arbiter #(
-      .N(N_MSHR)
+      .N(MSHRS)
   ) u_dispatch_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -201,9 +214,11 @@ module sst_l2_mshr
 
   always_comb begin
     dispatch_id = '0;
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
-      if (dispatch_grant[id]) dispatch_id = dispatch_id | MSHR_ID_W'(id);
+    for (int unsigned id = 0; id < MSHRS; id++) begin
+      if (dispatch_grant[id]) dispatch_id = dispatch_id | MSHR_INDEX_W'(id);
     end
+    dispatch_mshr                   = '0;
+    dispatch_mshr[MSHR_INDEX_W-1:0] = dispatch_id;
   end
 
   assign dispatch_load = dispatch_grant_valid && (!slice_pool_walk_valid || pool_slice_walk_ready);
@@ -219,7 +234,7 @@ module sst_l2_mshr
   always_ff @(posedge clk) begin
     if (dispatch_load) begin
       slice_pool_walk.slice     <= SLICE_ID_W'(SLICE_ID);
-      slice_pool_walk.mshr      <= dispatch_id;
+      slice_pool_walk.mshr      <= dispatch_mshr;
       slice_pool_walk.requester <= first_l1_q[dispatch_id];
       slice_pool_walk.vpn       <= vpn_q[dispatch_id];
       slice_pool_walk.attr      <= attr_q[dispatch_id];
@@ -227,9 +242,11 @@ module sst_l2_mshr
     end
   end
 
+  assign walk_id = slice_pool_walk.mshr[MSHR_INDEX_W-1:0];
+
   always_comb begin
     walk_sent = '0;
-    if (slice_pool_walk_valid && pool_slice_walk_ready) walk_sent[slice_pool_walk.mshr] = 1'b1;
+    if (slice_pool_walk_valid && pool_slice_walk_ready) walk_sent[walk_id] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -241,13 +258,13 @@ module sst_l2_mshr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned id = 0; id < N_MSHR; id++) begin
+      for (int unsigned id = 0; id < MSHRS; id++) begin
         state_q[id]   <= MSHR_FREE;
         waiters_q[id] <= '0;
         backoff_q[id] <= '0;
       end
     end else begin
-      for (int unsigned id = 0; id < N_MSHR; id++) begin
+      for (int unsigned id = 0; id < MSHRS; id++) begin
         if (state_q[id] == MSHR_BACKOFF) begin
           if (backoff_q[id] == '0) state_q[id] <= MSHR_PENDING;
           else backoff_q[id] <= backoff_q[id] - 1'b1;
@@ -258,14 +275,14 @@ module sst_l2_mshr
       if (dispatch_load) state_q[dispatch_id] <= MSHR_WALKING;
 
       if (rewalk) begin
-        state_q[result_q.mshr]   <= MSHR_BACKOFF;
-        backoff_q[result_q.mshr] <= BACKOFF_W'(BACKOFF_CYCLES - 1);
+        state_q[result_id]   <= MSHR_BACKOFF;
+        backoff_q[result_id] <= BACKOFF_W'(BACKOFF_CYCLES - 1);
       end
 
-      if (drop) state_q[result_q.mshr] <= MSHR_DROPPED;
+      if (drop) state_q[result_id] <= MSHR_DROPPED;
 
       // match and free_select are one-hot and enable their entries directly
-      for (int unsigned id = 0; id < N_MSHR; id++) begin
+      for (int unsigned id = 0; id < MSHRS; id++) begin
         if (join_valid && match[id]) waiters_q[id] <= waiters_q[id] | waiter_bit;
         if (alloc_valid && free_select[id]) begin
           state_q[id]   <= MSHR_PENDING;
@@ -275,8 +292,8 @@ module sst_l2_mshr
 
       // A join to the entry being completed is carried by this completion.
       if (complete) begin
-        state_q[result_q.mshr]   <= MSHR_FREE;
-        waiters_q[result_q.mshr] <= '0;
+        state_q[result_id]   <= MSHR_FREE;
+        waiters_q[result_id] <= '0;
       end
     end
   end
@@ -285,7 +302,7 @@ module sst_l2_mshr
   // the late miss decision enables only the state and waiter flops. A free
   // entry's fields are never read.
   always_ff @(posedge clk) begin
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
+    for (int unsigned id = 0; id < MSHRS; id++) begin
       if (free_select[id]) begin
         vpn_q[id]      <= lookup_vpn;
         asid_q[id]     <= lookup_asid;
@@ -303,8 +320,7 @@ module sst_l2_mshr
   // ---------------------------------------------------------------------------
   logic [DEST_W-1:0] complete_dest;
 
-  assign complete_dest = waiters_q[result_q.mshr]
-      | ((join_valid && match[result_q.mshr]) ? waiter_bit : '0);
+  assign complete_dest = waiters_q[result_id] | ((join_valid && match[result_id]) ? waiter_bit : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slice_xbar_cpl_valid <= 1'b0;
@@ -345,8 +361,8 @@ module sst_l2_mshr
     end
   end
 
-  assign response_entry.vpn = vpn_q[pool_slice_rsp.mshr] & ~sst_l2_offset_mask(response_leaf.level);
-  assign response_entry.asid = asid_q[pool_slice_rsp.mshr];
+  assign response_entry.vpn = vpn_q[response_id] & ~sst_l2_offset_mask(response_leaf.level);
+  assign response_entry.asid = asid_q[response_id];
   assign response_entry.leaf = response_leaf;
 
   assign response_dup_tag.vpn = response_entry.vpn;
@@ -365,8 +381,8 @@ module sst_l2_mshr
     if (pool_slice_rsp_valid) begin
       for (int unsigned bank = 0; bank < N_BANKS; bank++) begin
         fill_entry[bank]   <= response_entry;
-        fill_ctx_tag[bank] <= ctx_tag_q[pool_slice_rsp.mshr];
-        fill_way_ref[bank] <= way_ref_q[pool_slice_rsp.mshr];
+        fill_ctx_tag[bank] <= ctx_tag_q[response_id];
+        fill_way_ref[bank] <= way_ref_q[response_id];
       end
       fill_dup_tag <= response_dup_tag;
     end

@@ -10,7 +10,8 @@ module sst_l2_mshr_checker
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter int unsigned CTX_TAG_W = VM_TAG_W
+    parameter int unsigned CTX_TAG_W = VM_TAG_W,
+    parameter int unsigned MSHRS     = N_MSHR
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,19 +25,19 @@ module sst_l2_mshr_checker
     input sst_cpl_lane_t        slice_xbar_cpl,
 
     // walks
-    input logic                slice_pool_walk_valid,
-    input sst_walk_req_t       slice_pool_walk,
-    input logic   [N_MSHR-1:0] walk_sent,
-    input logic                pool_slice_rsp_valid,
-    input sst_walk_rsp_t       pool_slice_rsp,
+    input logic               slice_pool_walk_valid,
+    input sst_walk_req_t      slice_pool_walk,
+    input logic   [MSHRS-1:0] walk_sent,
+    input logic               pool_slice_rsp_valid,
+    input sst_walk_rsp_t      pool_slice_rsp,
 
     // entries
-    input logic               [   N_MSHR-1:0] busy,
-    input sst_l2_mshr_state_e                 state_q       [N_MSHR],
-    input logic               [   DEST_W-1:0] waiters_q     [N_MSHR],
-    input logic               [    VPN_W-1:0] vpn_q         [N_MSHR],
-    input logic               [   ASID_W-1:0] asid_q        [N_MSHR],
-    input logic               [CTX_TAG_W-1:0] ctx_tag_q     [N_MSHR],
+    input logic               [    MSHRS-1:0] busy,
+    input sst_l2_mshr_state_e                 state_q       [MSHRS],
+    input logic               [   DEST_W-1:0] waiters_q     [MSHRS],
+    input logic               [    VPN_W-1:0] vpn_q         [MSHRS],
+    input logic               [   ASID_W-1:0] asid_q        [MSHRS],
+    input logic               [CTX_TAG_W-1:0] ctx_tag_q     [MSHRS],
     input logic                               result_valid_q,
     input sst_walk_rsp_t                      result_q
 );
@@ -56,7 +57,7 @@ module sst_l2_mshr_checker
   always_comb begin
     held       = answer_bits;
     held_twice = '0;
-    for (int unsigned id = 0; id < N_MSHR; id++) begin
+    for (int unsigned id = 0; id < MSHRS; id++) begin
       held_twice = held_twice | (held & waiters_q[id]);
       held       = held | waiters_q[id];
     end
@@ -87,8 +88,8 @@ module sst_l2_mshr_checker
 
   always_comb begin
     keys_unique = 1'b1;
-    for (int unsigned first = 0; first < N_MSHR; first++) begin
-      for (int unsigned second = first + 1; second < N_MSHR; second++) begin
+    for (int unsigned first = 0; first < MSHRS; first++) begin
+      for (int unsigned second = first + 1; second < MSHRS; second++) begin
         if (busy[first] && busy[second] && vpn_q[first] == vpn_q[second]
             && asid_q[first] == asid_q[second] && ctx_tag_q[first] == ctx_tag_q[second]) begin
           keys_unique = 1'b0;
@@ -101,7 +102,7 @@ module sst_l2_mshr_checker
   assert property (@(posedge clk) disable iff (!rst_n) keys_unique)
   else $error("two busy MSHRs hold one page");
 
-  for (genvar id = 0; id < N_MSHR; id++) begin : g_entry
+  for (genvar id = 0; id < MSHRS; id++) begin : g_entry
     a_free_empty :
     assert property (@(posedge clk) disable iff (!rst_n) !busy[id] |-> waiters_q[id] == '0)
     else $error("free MSHR %0d holds waiters", id);
@@ -110,13 +111,13 @@ module sst_l2_mshr_checker
   // ---------------------------------------------------------------------------
   // Walks
   // ---------------------------------------------------------------------------
-  logic [N_MSHR-1:0] walk_out_q;
+  logic [MSHRS-1:0] walk_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_out_q <= '0;
     end else begin
-      for (int unsigned id = 0; id < N_MSHR; id++) begin
+      for (int unsigned id = 0; id < MSHRS; id++) begin
         if (walk_sent[id]) walk_out_q[id] <= 1'b1;
         if (pool_slice_rsp_valid && pool_slice_rsp.mshr == MSHR_ID_W'(id)) walk_out_q[id] <= 1'b0;
       end
@@ -144,7 +145,7 @@ module sst_l2_mshr_checker
       result_valid_q && slice_pool_walk_valid |-> slice_pool_walk.mshr != result_q.mshr)
   else $error("walk requested again for an MSHR whose result is in progress");
 
-  for (genvar id = 0; id < N_MSHR; id++) begin : g_walk
+  for (genvar id = 0; id < MSHRS; id++) begin : g_walk
     a_out_walking :
     assert property (@(posedge clk) disable iff (!rst_n) walk_out_q[id] |-> state_q[id] == MSHR_WALKING)
     else $error("MSHR %0d left walking with a walk out", id);
@@ -155,7 +156,8 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind sst_l2_mshr sst_l2_mshr_checker #(
-    .CTX_TAG_W(CTX_TAG_W)
+    .CTX_TAG_W(CTX_TAG_W),
+    .MSHRS    (MSHRS)
 ) u_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
