@@ -6,9 +6,12 @@ module sst_inval_engine
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    // context-table entries, reduced only for the slice core's own layout
+    // context-table entries and fence issuers, reduced only for the slice
+    // core's own layout
     parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
-    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
+    parameter  int unsigned ISSUERS   = MAX_CORES,
+    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS),
+    localparam int unsigned ISSUER_W  = (ISSUERS > 1) ? $clog2(ISSUERS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +25,7 @@ module sst_inval_engine
     output logic           [MAX_CORES-1:0] slice_ring_done,
 
     // descriptors of the node
-    input sst_fence_t [MAX_CORES-1:0] desc_fence,
+    input sst_fence_t [ISSUERS-1:0] desc_fence,
 
     // context table
     input logic            [CONTEXTS-1:0] ctx_valid,
@@ -52,24 +55,31 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // Message decode
   // ---------------------------------------------------------------------------
+  // A message of an issuer at or above ISSUERS is ignored and never done.
+  logic [MAX_CORES-1:0] issuer_onehot;
+  logic [  ISSUERS-1:0] arrive_onehot;
+  logic [ ISSUER_W-1:0] arrive_issuer;
+  logic                 arrive_valid;
   logic                 arrive_va;
   logic                 arrive_asid;
   logic                 arrive_vm;
-  logic [MAX_CORES-1:0] arrive_onehot;
+
+  assign issuer_onehot = MAX_CORES'(1'b1) << ring_slice_msg.issuer;
+  assign arrive_onehot = issuer_onehot[ISSUERS-1:0];
+  assign arrive_issuer = ring_slice_msg.issuer[ISSUER_W-1:0];
+  assign arrive_valid  = ring_slice_msg_valid && (|arrive_onehot);
 
   always_comb begin
     arrive_va   = 1'b0;
     arrive_asid = 1'b0;
     arrive_vm   = 1'b0;
     case (ring_slice_msg.fence.kind)
-      FENCE_VS_VA_ASID, FENCE_VS_VA:                        arrive_va = ring_slice_msg_valid;
-      FENCE_VS_ASID:                                        arrive_asid = ring_slice_msg_valid;
-      FENCE_VS_ALL, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL: arrive_vm = ring_slice_msg_valid;
+      FENCE_VS_VA_ASID, FENCE_VS_VA:                        arrive_va = arrive_valid;
+      FENCE_VS_ASID:                                        arrive_asid = arrive_valid;
+      FENCE_VS_ALL, FENCE_G_GPA, FENCE_G_VMID, FENCE_G_ALL: arrive_vm = arrive_valid;
       default:                                              ;
     endcase
   end
-
-  assign arrive_onehot = MAX_CORES'(1'b1) << ring_slice_msg.issuer;
 
   // ---------------------------------------------------------------------------
   // Read slot: held address lookup, sweep, arriving address lookup
@@ -79,24 +89,24 @@ module sst_inval_engine
   // so no address lookup waits more than one cycle.
   logic                       held_valid_q;
   sst_fence_t                 held_fence_q;
-  logic       [CORE_ID_W-1:0] held_issuer_q;
+  logic       [ ISSUER_W-1:0] held_issuer_q;
 
-  logic       [MAX_CORES-1:0] sweep_members_q;
-  logic       [DUP_ROW_W-1:0] sweep_end_row_q   [MAX_CORES];
+  logic       [  ISSUERS-1:0] sweep_members_q;
+  logic       [DUP_ROW_W-1:0] sweep_end_row_q   [ISSUERS];
   logic       [DUP_ROW_W-1:0] sweep_row_q;
   logic                       sweep_read_last_q;
 
   logic                       sweep_read;
   logic                       va_read;
   sst_fence_t                 va_fence;
-  logic       [CORE_ID_W-1:0] va_issuer;
-  logic       [MAX_CORES-1:0] sweep_members;
+  logic       [ ISSUER_W-1:0] va_issuer;
+  logic       [  ISSUERS-1:0] sweep_members;
 
   assign sweep_members = sweep_members_q | (arrive_asid ? arrive_onehot : '0);
   assign sweep_read    = (|sweep_members) && !sweep_read_last_q && !held_valid_q;
   assign va_read       = held_valid_q || (arrive_va && !sweep_read);
   assign va_fence      = held_valid_q ? held_fence_q : ring_slice_msg.fence;
-  assign va_issuer     = held_valid_q ? held_issuer_q : ring_slice_msg.issuer;
+  assign va_issuer     = held_valid_q ? held_issuer_q : arrive_issuer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,7 +123,7 @@ module sst_inval_engine
   always_ff @(posedge clk) begin
     if (arrive_va) begin
       held_fence_q  <= ring_slice_msg.fence;
-      held_issuer_q <= ring_slice_msg.issuer;
+      held_issuer_q <= arrive_issuer;
     end
   end
 
@@ -146,14 +156,14 @@ module sst_inval_engine
   // A fill in the decide cycle is checked against the arriving message and
   // one in the read cycle against the active one, so the extra cycle hides
   // no entry.
-  logic                                      read_valid_q;
-  logic                                      read_sweep_q;
-  sst_fence_t                                read_fence_q;
-  logic       [CORE_ID_W-1:0]                read_issuer_q;
-  logic       [MAX_CORES-1:0]                read_members_q;
-  logic       [MAX_CORES-1:0]                read_finish_q;
-  logic       [  N_BANKS-1:0][DUP_ROW_W-1:0] read_row_q;
-  logic       [MAX_CORES-1:0]                decide_finish;
+  logic                                     read_valid_q;
+  logic                                     read_sweep_q;
+  sst_fence_t                               read_fence_q;
+  logic       [ISSUER_W-1:0]                read_issuer_q;
+  logic       [ ISSUERS-1:0]                read_members_q;
+  logic       [ ISSUERS-1:0]                read_finish_q;
+  logic       [ N_BANKS-1:0][DUP_ROW_W-1:0] read_row_q;
+  logic       [ ISSUERS-1:0]                decide_finish;
 
   // kept apart from the banks' read-enable copies, which share its input
   (* keep *)
@@ -257,15 +267,15 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // The valid and context-tag flops are sampled with the RAM read, so the
   // compare sees one consistent picture of the row.
-  logic                                                       compare_valid_q;
-  logic                                                       compare_sweep_q;
-  sst_fence_t                                                 compare_fence_q;
-  logic       [CORE_ID_W-1:0]                                 compare_issuer_q;
-  logic       [MAX_CORES-1:0]                                 compare_members_q;
-  logic       [MAX_CORES-1:0]                                 compare_finish_q;
-  logic       [  N_BANKS-1:0][  DUP_ROW_W-1:0]                compare_row_q;
-  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0]                compare_entry_valid_q;
-  logic       [  N_BANKS-1:0][ROW_ENTRIES-1:0][CTX_TAG_W-1:0] compare_ctx_tag_q;
+  logic                                                      compare_valid_q;
+  logic                                                      compare_sweep_q;
+  sst_fence_t                                                compare_fence_q;
+  logic       [ISSUER_W-1:0]                                 compare_issuer_q;
+  logic       [ ISSUERS-1:0]                                 compare_members_q;
+  logic       [ ISSUERS-1:0]                                 compare_finish_q;
+  logic       [ N_BANKS-1:0][  DUP_ROW_W-1:0]                compare_row_q;
+  logic       [ N_BANKS-1:0][ROW_ENTRIES-1:0]                compare_entry_valid_q;
+  logic       [ N_BANKS-1:0][ROW_ENTRIES-1:0][CTX_TAG_W-1:0] compare_ctx_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,10 +304,10 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // The sweep tests each member's own fence, forced to the ASID type so that
   // no address compare is built for it.
-  sst_fence_t [MAX_CORES-1:0] member_fence;
+  sst_fence_t [ISSUERS-1:0] member_fence;
 
   always_comb begin
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       member_fence[issuer]      = desc_fence[issuer];
       member_fence[issuer].kind = FENCE_VS_ASID;
     end
@@ -320,7 +330,7 @@ module sst_inval_engine
 
       always_comb begin
         member_hit = 1'b0;
-        for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+        for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
           if (compare_members_q[issuer] && sst_fence_covers(member_fence[issuer], key)) begin
             member_hit = 1'b1;
           end
@@ -346,10 +356,10 @@ module sst_inval_engine
   // row just before it is chosen, so it sees every row exactly once. Its done
   // follows the compare of that row. A member that arrives now has its end
   // row written in this cycle, so it cannot leave in it.
-  logic [MAX_CORES-1:0] sweep_finish;
+  logic [ISSUERS-1:0] sweep_finish;
 
   always_comb begin
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       decide_finish[issuer] = sweep_read && sweep_members_q[issuer]
           && (sweep_row_q == sweep_end_row_q[issuer]);
     end
@@ -366,7 +376,7 @@ module sst_inval_engine
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       if (arrive_asid && arrive_onehot[issuer]) sweep_end_row_q[issuer] <= sweep_row_q - 1'b1;
     end
   end
@@ -376,10 +386,10 @@ module sst_inval_engine
   // ---------------------------------------------------------------------------
   // The in-scope tag vector is registered on arrival and every entry whose
   // context tag is in it is cleared in the next cycle.
-  logic                 flash_valid_q;
-  logic [CORE_ID_W-1:0] flash_issuer_q;
-  logic [ CONTEXTS-1:0] flash_scope_q;
-  logic [ CONTEXTS-1:0] arrive_scope;
+  logic                flash_valid_q;
+  logic [ISSUER_W-1:0] flash_issuer_q;
+  logic [CONTEXTS-1:0] flash_scope_q;
+  logic [CONTEXTS-1:0] arrive_scope;
 
   always_comb begin
     sst_cover_key_t key;
@@ -398,7 +408,7 @@ module sst_inval_engine
 
   always_ff @(posedge clk) begin
     if (arrive_vm) begin
-      flash_issuer_q <= ring_slice_msg.issuer;
+      flash_issuer_q <= arrive_issuer;
       flash_scope_q  <= arrive_scope;
     end
   end
@@ -410,8 +420,8 @@ module sst_inval_engine
   // Done
   // ---------------------------------------------------------------------------
   // Registered in the cycle the clear is applied, so the pulse follows it.
-  logic [MAX_CORES-1:0] done_q;
-  logic [MAX_CORES-1:0] done_next;
+  logic [ISSUERS-1:0] done_q;
+  logic [ISSUERS-1:0] done_next;
 
   always_comb begin
     done_next = sweep_finish;
@@ -424,6 +434,10 @@ module sst_inval_engine
     else done_q <= done_next;
   end
 
-  assign slice_ring_done = done_q;
+  assign slice_ring_done[ISSUERS-1:0] = done_q;
+
+  if (ISSUERS < MAX_CORES) begin : g_unserved_done
+    assign slice_ring_done[MAX_CORES-1:ISSUERS] = '0;
+  end
 
 endmodule
