@@ -7,8 +7,11 @@ module sst_l2_slice
   import sst_l2_pkg::*;
 #(
     parameter  int unsigned SLICE_ID  = 0,
-    // context-table entries, reduced only for the core's own layout
+    // context-table entries, MSHRs and fence issuers, reduced only for the
+    // core's own layout
     parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
+    parameter  int unsigned MSHRS     = N_MSHR,
+    parameter  int unsigned ISSUERS   = MAX_CORES,
     localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
 ) (
     input logic     clk,
@@ -81,7 +84,9 @@ module sst_l2_slice
   // ---------------------------------------------------------------------------
   sst_l2_slice_core #(
       .SLICE_ID(SLICE_ID),
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .MSHRS   (MSHRS),
+      .ISSUERS (ISSUERS)
   ) u_core (
       .clk                         (clk),
       .rst_n                       (rst_n),

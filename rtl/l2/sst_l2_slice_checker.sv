@@ -10,7 +10,10 @@ module sst_l2_slice_checker
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter int unsigned CONTEXTS = VM_TABLE_SIZE
+    parameter  int unsigned CONTEXTS     = VM_TABLE_SIZE,
+    parameter  int unsigned MSHRS        = N_MSHR,
+    parameter  int unsigned ISSUERS      = MAX_CORES,
+    localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,9 +40,9 @@ module sst_l2_slice_checker
     input logic        mshr_alloc,
 
     // compare stage
-    input logic                                            hit_given,
-    input sst_l2_entry_t                                   hit_entry,
-    input logic          [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q,
+    input logic                                          hit_given,
+    input sst_l2_entry_t                                 hit_entry,
+    input logic          [ISSUERS-1:0][1:0][N_BANKS-1:0] compare_cover_q,
 
     // context table
     input logic            [CONTEXTS-1:0] ctx_valid,
@@ -48,29 +51,29 @@ module sst_l2_slice_checker
     input logic                           ctx_victim_valid,
 
     // MSHRs
-    input logic               [   N_MSHR-1:0] mshr_busy,
-    input logic               [   N_MSHR-1:0] mshr_match,
-    input logic               [MSHR_ID_W-1:0] mshr_match_id,
-    input logic               [   DEST_W-1:0] mshr_waiters     [N_MSHR],
-    input sst_l2_mshr_state_e                 mshr_state       [N_MSHR],
-    input logic                               mshr_result_valid,
-    input sst_walk_rsp_t                      mshr_result,
-    input logic                               fill_write,
-    input logic                               fill_cancel,
-    input logic               [   N_MSHR-1:0] holder_wait,
-    input logic                               mshr_drop,
-    input logic                               mshr_complete,
+    input logic               [       MSHRS-1:0] mshr_busy,
+    input logic               [       MSHRS-1:0] mshr_match,
+    input logic               [MSHR_INDEX_W-1:0] mshr_match_id,
+    input logic               [      DEST_W-1:0] mshr_waiters     [MSHRS],
+    input sst_l2_mshr_state_e                    mshr_state       [MSHRS],
+    input logic                                  mshr_result_valid,
+    input sst_walk_rsp_t                         mshr_result,
+    input logic                                  fill_write,
+    input logic                                  fill_cancel,
+    input logic               [       MSHRS-1:0] holder_wait,
+    input logic                                  mshr_drop,
+    input logic                                  mshr_complete,
 
     // invalidation engine
     input logic                           ring_slice_msg_valid,
     input sst_inval_msg_t                 ring_slice_msg,
     input logic           [MAX_CORES-1:0] ring_retire,
     input logic           [MAX_CORES-1:0] slice_ring_done,
-    input logic           [MAX_CORES-1:0] desc_active,
+    input logic           [  ISSUERS-1:0] desc_active,
     input logic                           sweep_read,
     input logic                           va_read,
     input logic                           held_valid_q,
-    input logic           [MAX_CORES-1:0] sweep_members_q,
+    input logic           [  ISSUERS-1:0] sweep_members_q,
     input logic                           dup_read_valid_q,
     input logic           [  N_BANKS-1:0] dup_read_enable
 );
@@ -103,7 +106,7 @@ module sst_l2_slice_checker
     if (compare_valid_q) held = held | waiter_bit(compare_req_q.l1, compare_req_q.entry);
     if (slice_xbar_lookup_valid) held = held | lookup_bit;
     if (slice_xbar_cpl_valid) held = held | slice_xbar_cpl.dest;
-    for (int unsigned id = 0; id < N_MSHR; id++) held = held | mshr_waiters[id];
+    for (int unsigned id = 0; id < MSHRS; id++) held = held | mshr_waiters[id];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,7 +211,7 @@ module sst_l2_slice_checker
       mshr_result_valid && mshr_result.dropped |-> !fill_write)
   else $error("walk result marked by the pool was written");
 
-  for (genvar id = 0; id < N_MSHR; id++) begin : g_mshr_wait
+  for (genvar id = 0; id < MSHRS; id++) begin : g_mshr_wait
     a_pending_not_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
         mshr_state[id] == MSHR_PENDING |-> !holder_wait[id])
@@ -224,7 +227,7 @@ module sst_l2_slice_checker
 
   always_comb begin
     hit_covered = 1'b0;
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       if (desc_active[issuer]
           && compare_cover_q[issuer][hit_entry.leaf.s1_perm.g][hit_entry.leaf.s1_level]) begin
         hit_covered = 1'b1;
@@ -239,11 +242,14 @@ module sst_l2_slice_checker
   // ---------------------------------------------------------------------------
   // Invalidation engine
   // ---------------------------------------------------------------------------
-  // Exactly one done pulse per arrival, before the issuer retires.
+  // Exactly one done pulse per arrival of a served issuer, before the issuer
+  // retires. Issuers at or above ISSUERS are never done.
+  localparam logic [MAX_CORES-1:0] SERVED = {MAX_CORES{1'b1}} >> (MAX_CORES - ISSUERS);
+
   logic [MAX_CORES-1:0] done_owed_q;
   logic [MAX_CORES-1:0] arrive_bit;
 
-  assign arrive_bit = ring_slice_msg_valid ? (MAX_CORES'(1) << ring_slice_msg.issuer) : '0;
+  assign arrive_bit = ring_slice_msg_valid ? ((MAX_CORES'(1'b1) << ring_slice_msg.issuer) & SERVED) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done_owed_q <= '0;
@@ -253,6 +259,10 @@ module sst_l2_slice_checker
   a_done_owed :
   assert property (@(posedge clk) disable iff (!rst_n) (slice_ring_done & ~done_owed_q) == '0)
   else $error("done pulse for an issuer with no message in progress");
+
+  a_done_served :
+  assert property (@(posedge clk) disable iff (!rst_n) (slice_ring_done & ~SERVED) == '0)
+  else $error("done pulse for an issuer the slice does not serve");
 
   a_arrive_not_owed :
   assert property (@(posedge clk) disable iff (!rst_n) (arrive_bit & done_owed_q) == '0)
@@ -396,7 +406,9 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind sst_l2_slice_core sst_l2_slice_checker #(
-    .CONTEXTS(CONTEXTS)
+    .CONTEXTS(CONTEXTS),
+    .MSHRS   (MSHRS),
+    .ISSUERS (ISSUERS)
 ) u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),

@@ -6,10 +6,14 @@ module sst_l2_slice_core
   import sst_pkg::*;
   import sst_l2_pkg::*;
 #(
-    parameter  int unsigned SLICE_ID  = 0,
-    // context-table entries, reduced only for the core's own layout
-    parameter  int unsigned CONTEXTS  = VM_TABLE_SIZE,
-    localparam int unsigned CTX_TAG_W = $clog2(CONTEXTS)
+    parameter  int unsigned SLICE_ID     = 0,
+    // context-table entries, MSHRs and fence issuers, reduced only for the
+    // core's own layout
+    parameter  int unsigned CONTEXTS     = VM_TABLE_SIZE,
+    parameter  int unsigned MSHRS        = N_MSHR,
+    parameter  int unsigned ISSUERS      = MAX_CORES,
+    localparam int unsigned CTX_TAG_W    = $clog2(CONTEXTS),
+    localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -82,22 +86,22 @@ module sst_l2_slice_core
   // ---------------------------------------------------------------------------
   // Invalidation descriptors and MSHR epochs
   // ---------------------------------------------------------------------------
-  logic           [MAX_CORES-1:0] desc_active;
-  sst_fence_t     [MAX_CORES-1:0] desc_fence;
-  logic           [   N_MSHR-1:0] walk_sent;
-  logic                           check_valid;
-  logic           [MSHR_ID_W-1:0] check_mshr;
-  logic                           check_marked;
-  sst_cover_key_t                 check_key;
-  logic           [MAX_CORES-1:0] check_cover;
-  logic                           check_cover_arriving;
-  logic                           check_drop;
-  logic           [   N_MSHR-1:0] holder_wait;
+  logic           [     ISSUERS-1:0] desc_active;
+  sst_fence_t     [     ISSUERS-1:0] desc_fence;
+  logic           [       MSHRS-1:0] walk_sent;
+  logic                              check_valid;
+  logic           [MSHR_INDEX_W-1:0] check_mshr;
+  logic                              check_marked;
+  sst_cover_key_t                    check_key;
+  logic           [     ISSUERS-1:0] check_cover;
+  logic                              check_cover_arriving;
+  logic                              check_drop;
+  logic           [       MSHRS-1:0] holder_wait;
 
   // A result the pool marked counts as covered by every watched descriptor,
   // so the MSHR waits for their retire before it walks again.
   always_comb begin
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       check_cover[issuer] = check_marked || sst_fence_covers(desc_fence[issuer], check_key);
     end
   end
@@ -105,7 +109,8 @@ module sst_l2_slice_core
   assign check_cover_arriving = check_marked || sst_fence_covers(ring_slice_msg.fence, check_key);
 
   sst_walk_epoch #(
-      .N_HOLDERS(N_MSHR)
+      .N_HOLDERS(MSHRS),
+      .ISSUERS  (ISSUERS)
   ) u_epoch (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -184,13 +189,13 @@ module sst_l2_slice_core
   // coverage depends only on its first-stage size and global bit. Both are
   // unknown until the compare, so every pair is tested here and the compare
   // selects one. A message arriving now is taken from the ring directly.
-  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] read_cover;
-  logic [MAX_CORES-1:0][1:0][N_BANKS-1:0] compare_cover_q;
+  logic [ISSUERS-1:0][1:0][N_BANKS-1:0] read_cover;
+  logic [ISSUERS-1:0][1:0][N_BANKS-1:0] compare_cover_q;
 
   always_comb begin
     sst_fence_t     fence;
     sst_cover_key_t key;
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       fence = desc_fence[issuer];
       if (ring_slice_msg_valid && ring_slice_msg.issuer == CORE_ID_W'(issuer)) begin
         fence = ring_slice_msg.fence;
@@ -245,7 +250,8 @@ module sst_l2_slice_core
   // Invalidation engine
   // ---------------------------------------------------------------------------
   sst_inval_engine #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .ISSUERS (ISSUERS)
   ) u_inval_engine (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -310,7 +316,7 @@ module sst_l2_slice_core
   // own pair, so the selected entry is not on the path.
   always_comb begin
     slice_bank_compare_cover = '0;
-    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
+    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
       if (desc_active[issuer]) begin
         slice_bank_compare_cover = slice_bank_compare_cover | compare_cover_q[issuer];
       end
@@ -345,7 +351,8 @@ module sst_l2_slice_core
 
   sst_l2_mshr #(
       .SLICE_ID(SLICE_ID),
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .MSHRS   (MSHRS)
   ) u_mshr (
       .clk                  (clk),
       .rst_n                (rst_n),
