@@ -216,9 +216,38 @@ context table) is the module ``sst_l2_slice_core``, and ``sst_l2_slice``
 holds only the core and the four banks. The core's ports are the slice's
 own and the signals to and from the banks, so it can be laid out apart. The
 core and the slice take the same ``CONTEXTS`` parameter and pass it to the
-context table, the MSHRs, the invalidation engine and the banks. This
-parameter serves the layout only. The top never sets it, so every build has
-32 entries. The core has no layout run.
+context table, the MSHRs, the invalidation engine and the banks.
+
+At 4 contexts the core still holds 84,238 cells, most of them in the MSHRs
+and in the invalidation engine's per-issuer sweep compares. Two more
+parameters of the core and the slice therefore reduce it for layout.
+``MSHRS`` sets the number of MSHRs, and with it the holders of the core's
+walk-epoch table. The MSHR field of the walk request and response keeps its
+width, and a reduced core uses its low bits only. ``ISSUERS`` sets the
+number of fence issuers whose descriptors the core keeps, so the coverage
+table of the lookup pipeline, the epoch table and the engine's sweep are
+built for that many issuers. The ring ports keep one bit per core. A
+message of an issuer at or above ``ISSUERS`` is ignored, and its done bit
+is tied low. The context table must keep more entries than the MSHRs and
+the compare stage can pin, so the core is laid out with 8 contexts,
+4 MSHRs and 4 issuers. These parameters serve the layout only. The top
+never sets them, so every build has 32 contexts, 16 MSHRs and a descriptor
+for every core.
+
+The core was synthesized alone at this size with the Yosys step of
+``make synth-slice``, with ``sst_l2_slice_core`` as its top. It maps to
+37,439 cells after flattening. The cells, flops and macros of each module,
+counted before flattening, are listed below. The core has no layout run.
+
+============================  ======  =====  ======
+Module                        Cells   Flops  Macros
+============================  ======  =====  ======
+``sst_inval_engine``          17,272  453    40
+``sst_l2_mshr``               10,803  2,798  0
+``sst_l2_ctx_table``          4,676   872    0
+``sst_l2_slice_core`` itself  5,009   942    0
+Total                         37,760  5,065  40
+============================  ======  =====  ======
 
 The bank's ports lie inside the slice, so ``syn/sst.sdc`` gives them the
 budgets of the slice paths that cross them, as the share of the period used
