@@ -134,6 +134,36 @@ port_delays out fill_way_used     0.10 0.01
 port_delays out scan_*            0.05 0.00
 
 # -----------------------------------------------------------------------------
+# Bank ports of the slice core
+# -----------------------------------------------------------------------------
+# The slice core is laid out apart from its array banks, so each of its bank
+# ports carries the rest of the period left by the bank port budget above. A
+# core output must reach the bank by that input's share, and a core input
+# arrives when the bank's output share is left. Core outputs hold for the
+# banks' 1.5 % input minimum, and the fill way mask may change 1 % after the
+# edge.
+port_delays out slice_bank_read_*             0.85 0.015
+port_delays out slice_bank_compare_*          0.90 0.015
+port_delays out slice_bank_compare_cover      0.80 0.015
+port_delays out slice_bank_fill_*             0.90 0.015
+port_delays out slice_bank_fill_entry         0.80 0.015
+port_delays out slice_bank_fill_valid         0.65 0.015
+port_delays out slice_bank_fill_cancel        0.40 0.015
+port_delays out slice_bank_clear_valid        0.60 0.015
+port_delays out slice_bank_clear_ctx_tag      0.45 0.015
+port_delays out slice_bank_scan_row           0.85 0.015
+port_delays out slice_bank_inval_clear_*      0.90 0.015
+port_delays out slice_bank_inval_clear_hits   0.60 0.015
+port_delays out slice_bank_flash_*            0.90 0.015
+port_delays in  bank_slice_hit                0.65 0.00
+port_delays in  bank_slice_hit_dirty          0.65 0.00
+port_delays in  bank_slice_hit_covered        0.75 0.00
+port_delays in  bank_slice_hit_entry          0.85 0.00
+port_delays in  bank_slice_hit_way            0.90 0.00
+port_delays in  bank_slice_fill_way_used      0.90 0.01
+port_delays in  bank_slice_scan_*             0.95 0.00
+
+# -----------------------------------------------------------------------------
 # Block ports
 # -----------------------------------------------------------------------------
 # Lookup and fence inputs come straight from core flops beside the block, so
