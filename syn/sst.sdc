@@ -26,7 +26,7 @@ if {![info exists ::reset_release_timed]} {
 # A unit laid out alone sets port_reference_pin and port_skew_allowance before
 # reading this file. Port delays then start from the clock arrival at that
 # flop pin, widened by the allowance towards the failing side of every check.
-proc port_delays {direction pattern max_share min_share} {
+proc port_delays {direction pattern max_share min_share {widen 1}} {
   set ports [get_ports -quiet -filter "direction == ${direction}put" $pattern]
   if {[llength $ports] == 0} {
     return
@@ -35,7 +35,9 @@ proc port_delays {direction pattern max_share min_share} {
   set allowance 0.0
   if {[info exists ::port_reference_pin]} {
     set reference [list -reference_pin $::port_reference_pin]
-    set allowance $::port_skew_allowance
+    if {$widen} {
+      set allowance $::port_skew_allowance
+    }
   }
   set max_delay [expr {$max_share * $::period + $allowance}]
   if {$direction eq "in"} {
@@ -141,27 +143,29 @@ port_delays out scan_*            0.05 0.00
 # core output must reach the bank by that input's share, and a core input
 # arrives when the bank's output share is left. Core outputs hold for the
 # banks' 1.5 % input minimum, and the fill way mask may change 1 % after the
-# edge.
-port_delays out slice_bank_read_*             0.85 0.015
-port_delays out slice_bank_compare_*          0.90 0.015
-port_delays out slice_bank_compare_cover      0.80 0.015
-port_delays out slice_bank_fill_*             0.90 0.015
-port_delays out slice_bank_fill_entry         0.80 0.015
-port_delays out slice_bank_fill_valid         0.65 0.015
-port_delays out slice_bank_fill_cancel        0.40 0.015
-port_delays out slice_bank_clear_valid        0.60 0.015
-port_delays out slice_bank_clear_ctx_tag      0.45 0.015
-port_delays out slice_bank_scan_row           0.85 0.015
-port_delays out slice_bank_inval_clear_*      0.90 0.015
-port_delays out slice_bank_inval_clear_hits   0.60 0.015
-port_delays out slice_bank_flash_*            0.90 0.015
-port_delays in  bank_slice_hit                0.65 0.00
-port_delays in  bank_slice_hit_dirty          0.65 0.00
-port_delays in  bank_slice_hit_covered        0.75 0.00
-port_delays in  bank_slice_hit_entry          0.85 0.00
-port_delays in  bank_slice_hit_way            0.90 0.00
-port_delays in  bank_slice_fill_way_used      0.90 0.01
-port_delays in  bank_slice_scan_*             0.95 0.00
+# edge. These ports take no skew allowance, because the bank's own run
+# widened each of its port delays by it, and one allowance covers the skew
+# between the flops at the two ends of a path that crosses the boundary.
+port_delays out slice_bank_read_*            0.85 0.015 0
+port_delays out slice_bank_compare_*         0.90 0.015 0
+port_delays out slice_bank_compare_cover     0.80 0.015 0
+port_delays out slice_bank_fill_*            0.90 0.015 0
+port_delays out slice_bank_fill_entry        0.80 0.015 0
+port_delays out slice_bank_fill_valid        0.65 0.015 0
+port_delays out slice_bank_fill_cancel       0.40 0.015 0
+port_delays out slice_bank_clear_valid       0.60 0.015 0
+port_delays out slice_bank_clear_ctx_tag     0.45 0.015 0
+port_delays out slice_bank_scan_row          0.85 0.015 0
+port_delays out slice_bank_inval_clear_*     0.90 0.015 0
+port_delays out slice_bank_inval_clear_hits  0.60 0.015 0
+port_delays out slice_bank_flash_*           0.90 0.015 0
+port_delays in  bank_slice_hit               0.65 0.00  0
+port_delays in  bank_slice_hit_dirty         0.65 0.00  0
+port_delays in  bank_slice_hit_covered       0.75 0.00  0
+port_delays in  bank_slice_hit_entry         0.85 0.00  0
+port_delays in  bank_slice_hit_way           0.90 0.00  0
+port_delays in  bank_slice_fill_way_used     0.90 0.01  0
+port_delays in  bank_slice_scan_*            0.95 0.00  0
 
 # -----------------------------------------------------------------------------
 # Block ports

@@ -108,24 +108,39 @@ module sst_l2_slice_core
 
   assign check_cover_arriving = check_marked || sst_fence_covers(ring_slice_msg.fence, check_key);
 
+  // The epoch table keeps one entry per core. Messages of issuers the core
+  // does not serve never reach it, so synthesis removes their entries.
+  logic                           issuer_served;
+  logic           [MAX_CORES-1:0] epoch_cover;
+  logic           [MAX_CORES-1:0] epoch_active;
+  sst_fence_t     [MAX_CORES-1:0] epoch_fence;
+
+  assign issuer_served = 32'(ring_slice_msg.issuer) < ISSUERS;
+  assign desc_active   = epoch_active[ISSUERS-1:0];
+  assign desc_fence    = epoch_fence[ISSUERS-1:0];
+
+  always_comb begin
+    epoch_cover                = '0;
+    epoch_cover[ISSUERS-1:0]   = check_cover;
+  end
+
   sst_walk_epoch #(
-      .N_HOLDERS(MSHRS),
-      .ISSUERS  (ISSUERS)
+      .N_HOLDERS(MSHRS)
   ) u_epoch (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .arrive_valid        (ring_slice_msg_valid),
+      .arrive_valid        (ring_slice_msg_valid && issuer_served),
       .arrive_msg          (ring_slice_msg),
       .retire              (ring_retire),
       .holder_send         (walk_sent),
       .check_valid         (check_valid),
       .check_holder        (check_mshr),
-      .check_cover         (check_cover),
+      .check_cover         (epoch_cover),
       .check_cover_arriving(check_cover_arriving),
       .check_drop          (check_drop),
       .holder_wait         (holder_wait),
-      .desc_active         (desc_active),
-      .desc_fence          (desc_fence)
+      .desc_active         (epoch_active),
+      .desc_fence          (epoch_fence)
   );
 
   // ---------------------------------------------------------------------------

@@ -6,8 +6,6 @@ module sst_walk_epoch
   import sst_pkg::*;
 #(
     parameter  int unsigned N_HOLDERS = 4,
-    // issuers served, reduced only for the slice core's own layout
-    parameter  int unsigned ISSUERS   = MAX_CORES,
     localparam int unsigned HOLDER_W  = (N_HOLDERS > 1) ? $clog2(N_HOLDERS) : 1
 ) (
     input logic clk,
@@ -25,18 +23,18 @@ module sst_walk_epoch
     input logic [N_HOLDERS-1:0] holder_send,
 
     // result check; the node tests coverage against desc_fence itself
-    input  logic                check_valid,
-    input  logic [HOLDER_W-1:0] check_holder,
-    input  logic [ ISSUERS-1:0] check_cover,
-    input  logic                check_cover_arriving,
-    output logic                check_drop,
+    input  logic                 check_valid,
+    input  logic [ HOLDER_W-1:0] check_holder,
+    input  logic [MAX_CORES-1:0] check_cover,
+    input  logic                 check_cover_arriving,
+    output logic                 check_drop,
 
     // a dropped holder re-sends only once this is low
     output logic [N_HOLDERS-1:0] holder_wait,
 
     // descriptor table, one entry per issuer
-    output logic       [ISSUERS-1:0] desc_active,
-    output sst_fence_t [ISSUERS-1:0] desc_fence
+    output logic       [MAX_CORES-1:0] desc_active,
+    output sst_fence_t [MAX_CORES-1:0] desc_fence
 );
 
   // ---------------------------------------------------------------------------
@@ -44,17 +42,12 @@ module sst_walk_epoch
   // ---------------------------------------------------------------------------
   // An issuer has one shootdown in flight, so its entry is reused only after
   // its retire. A retired entry stays until the same issuer fences again.
-  // Messages of issuers at or above ISSUERS find no entry and are ignored.
-  logic [MAX_CORES-1:0] issuer_onehot;
-  logic [  ISSUERS-1:0] issuer_retire;
-  logic [  ISSUERS-1:0] desc_active_q;
-  logic [  ISSUERS-1:0] desc_written_q;
-  logic [  ISSUERS-1:0] arrive_onehot;
-  logic [  ISSUERS-1:0] overwrite_onehot;
+  logic [MAX_CORES-1:0] desc_active_q;
+  logic [MAX_CORES-1:0] desc_written_q;
+  logic [MAX_CORES-1:0] arrive_onehot;
+  logic [MAX_CORES-1:0] overwrite_onehot;
 
-  assign issuer_onehot    = MAX_CORES'(1'b1) << arrive_msg.issuer;
-  assign issuer_retire    = retire[ISSUERS-1:0];
-  assign arrive_onehot    = arrive_valid ? issuer_onehot[ISSUERS-1:0] : '0;
+  assign arrive_onehot    = arrive_valid ? (MAX_CORES'(1) << arrive_msg.issuer) : '0;
   assign overwrite_onehot = arrive_onehot & desc_written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,13 +55,13 @@ module sst_walk_epoch
       desc_active_q  <= '0;
       desc_written_q <= '0;
     end else begin
-      desc_active_q  <= (desc_active_q & ~issuer_retire) | arrive_onehot;
+      desc_active_q  <= (desc_active_q & ~retire) | arrive_onehot;
       desc_written_q <= desc_written_q | arrive_onehot;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned issuer = 0; issuer < ISSUERS; issuer++) begin
+    for (int unsigned issuer = 0; issuer < MAX_CORES; issuer++) begin
       if (arrive_onehot[issuer]) desc_fence[issuer] <= arrive_msg.fence;
     end
   end
@@ -80,12 +73,12 @@ module sst_walk_epoch
   // ---------------------------------------------------------------------------
   // watch: descriptors active at the send or arrived since. lost: a watched
   // descriptor was overwritten, so the request counts as covered.
-  logic [N_HOLDERS-1:0][ISSUERS-1:0] watch_q;
-  logic [N_HOLDERS-1:0]              lost_q;
-  logic [N_HOLDERS-1:0][ISSUERS-1:0] wait_q;
-  logic [  ISSUERS-1:0]              check_watch;
-  logic [  ISSUERS-1:0]              check_hits;
-  logic [  ISSUERS-1:0]              check_waits;
+  logic [N_HOLDERS-1:0][MAX_CORES-1:0] watch_q;
+  logic [N_HOLDERS-1:0]                lost_q;
+  logic [N_HOLDERS-1:0][MAX_CORES-1:0] wait_q;
+  logic [MAX_CORES-1:0]                check_watch;
+  logic [MAX_CORES-1:0]                check_hits;
+  logic [MAX_CORES-1:0]                check_waits;
 
   assign check_watch = watch_q[check_holder];
   assign check_hits = (check_watch & check_cover) | (check_cover_arriving ? arrive_onehot : '0);
@@ -95,7 +88,7 @@ module sst_walk_epoch
   // cycle, so the wait set takes the active watched covers and the arriving
   // cover only, never a watch bit of the arriving issuer.
   assign check_waits = ((check_watch & check_cover & desc_active_q)
-                        | (check_cover_arriving ? arrive_onehot : '0)) & ~issuer_retire;
+                        | (check_cover_arriving ? arrive_onehot : '0)) & ~retire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +107,7 @@ module sst_walk_epoch
           if (check_drop && check_holder == HOLDER_W'(holder)) begin
             wait_q[holder] <= check_waits;
           end else begin
-            wait_q[holder] <= wait_q[holder] & ~issuer_retire;
+            wait_q[holder] <= wait_q[holder] & ~retire;
           end
         end
       end
