@@ -174,12 +174,12 @@ memory traffic or a case that only a narrow timing window reaches.
        per VS-stage level plus one. A page that the type matches still hits
        an L1 or is answered without a walk.
    * - ``axi_first_id_after_reset``
-     - small
+     - default, small, odd
      - A walker makes no access after one of the resets, or a walker that a
        drained read moved to its bank 1 ID does not keep that ID for its later
        walks up to the reset. The bank 0 check itself is in the memory model.
    * - ``ad_retry_limit``
-     - small
+     - default, small, odd
      - Against a writer that breaks every exclusive, a walk does not end at
        the first failed exclusive whose count in the walk reaches the limit in
        force at that failure, the first ``ARVALID`` of the next walk does not
@@ -188,7 +188,7 @@ memory traffic or a case that only a narrow timing window reaches.
        in number from the ended walks, or fewer walks end than the round
        needs.
    * - ``l1_resent_store_fill``
-     - small
+     - default, small, odd
      - A store that joined another core's load walk on a page with D clear is
        sent again, and while its own walk waits at the exclusive read, a load
        of the store's core to the page is not answered ``LOOKUP_HIT``.
