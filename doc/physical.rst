@@ -158,18 +158,19 @@ the flow's memory within one machine. The units, their build
 parameters and the reason for each size are given below. The full-size cell
 counts are from ``make synth-<unit>``.
 
-=====  ======================  =============================  =========  ================  =============================================================
-Unit   Top module              Build parameters               Full size  Floorplan         Size laid out
-=====  ======================  =============================  =========  ================  =============================================================
-regs   ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
-ring   ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
-axi    ``sst_axi_port``        8 walkers                      9,367      40 % utilization  full size
-xbar   ``sst_xbar``            4 cores, 1 slice               146,602    150 x 150 um die  small build, die sized for its 7,499 signal pins on M4 to M7
-l1     ``sst_l1_tlb``          1 slice port, 12 entries       71,116     40 % utilization  one slice port and 12 entries instead of 48 (31,726 cells)
-pool   ``sst_walker_pool``     1 slice, 2 walkers             187,935    40 % utilization  small build, walk caches of 8, 8 and 4 entries
-bank   ``sst_l2_array``        4 KiB bank                     124,996    40 % utilization  every set, way and macro, with 4 context-table entries instead of 32
-slice  ``sst_l2_slice``        slice 0 (no size parameter)    286,095    40 % utilization  not laid out whole, its 4 KiB bank is laid out alone (bank)
-=====  ======================  =============================  =========  ================  =============================================================
+======  ======================  =============================  =========  ================  =============================================================
+Unit    Top module              Build parameters               Full size  Floorplan         Size laid out
+======  ======================  =============================  =========  ================  =============================================================
+regs    ``sst_regs``            16 cores, 4 slices, 8 walkers  7,058      40 % utilization  full size
+ring    ``sst_shootdown_ring``  4 cores, 1 slice               18,018     60 x 60 um die    small build, detailed routing outgrew the machine at full size
+axi     ``sst_axi_port``        8 walkers                      9,367      40 % utilization  full size
+xbar    ``sst_xbar``            4 cores, 1 slice               146,602    150 x 150 um die  small build, die sized for its 7,499 signal pins on M4 to M7
+l1      ``sst_l1_tlb``          1 slice port, 12 entries       71,116     40 % utilization  one slice port and 12 entries instead of 48 (31,726 cells)
+pool    ``sst_walker_pool``     1 slice, 2 walkers             187,935    40 % utilization  small build, walk caches of 8, 8 and 4 entries
+bank    ``sst_l2_array``        4 KiB bank                     126,215    40 % utilization  every set, way and macro, with 4 context-table entries instead of 32
+bank2m  ``sst_l2_array``        2 MiB superpage bank           18,171     40 % utilization  full size
+slice   ``sst_l2_slice_core``   slice 0                        124,430    40 % utilization  slice without its banks, 8 contexts, 4 MSHRs and 4 issuers instead of 32, 16 and 16
+======  ======================  =============================  =========  ================  =============================================================
 
 The ring is the one unit under 40,000 cells that is laid out at a reduced
 size. Its full-size run reached 9.3 GB a quarter into the first pass of
@@ -201,9 +202,9 @@ layout only. The top never sets them, so every build has the specified
 caches. At this size the flow synthesizes the pool to 39,632 cells
 (``pnr-pool``).
 
-The L2 slice synthesizes to 286,095 cells with 112 register-file macros
+The L2 slice synthesizes to 287,336 cells with 112 register-file macros
 (``synth-slice``). Counted per module before flattening, its four array
-banks hold 164,423 cells and the 4 KiB bank alone 124,996, with 6,703 flops
+banks hold 165,588 cells and the 4 KiB bank alone 126,215, with 6,703 flops
 and 24 macros. Reducing the MSHRs, the context table and the descriptors
 leaves the banks at full geometry, so the slice is not laid out whole. The
 4 KiB bank is laid out alone as the unit ``bank``, with every set, way and
@@ -225,10 +226,12 @@ parameters of the core and the slice therefore reduce it for layout.
 walk-epoch table. The MSHR field of the walk request and response keeps its
 width, and a reduced core uses its low bits only. ``ISSUERS`` sets the
 number of fence issuers whose descriptors the core keeps, so the coverage
-table of the lookup pipeline, the epoch table and the engine's sweep are
-built for that many issuers. The ring ports keep one bit per core. A
-message of an issuer at or above ``ISSUERS`` is ignored, and its done bit
-is tied low. The context table must keep more entries than the MSHRs and
+table of the lookup pipeline and the engine's sweep are built for that many
+issuers. The ring ports keep one bit per core. A message of an issuer at or
+above ``ISSUERS`` is ignored, and its done bit is tied low. The walk-epoch
+module itself keeps one entry per core, because it also serves the L1s and
+the walker pool, and the core never writes the entries of other issuers,
+so synthesis removes them. The context table must keep more entries than the MSHRs and
 the compare stage can pin, so the core is laid out with 8 contexts,
 4 MSHRs and 4 issuers. These parameters serve the layout only. The top
 never sets them, so every build has 32 contexts, 16 MSHRs and a descriptor
@@ -237,7 +240,8 @@ for every core.
 The core was synthesized alone at this size with the Yosys step of
 ``make synth-slice``, with ``sst_l2_slice_core`` as its top. It maps to
 37,439 cells after flattening. The cells, flops and macros of each module,
-counted before flattening, are listed below. The core has no layout run.
+counted before flattening, are listed below. The core is laid out as the
+unit ``slice`` (section 4).
 
 ============================  ======  =====  ======
 Module                        Cells   Flops  Macros
@@ -326,6 +330,17 @@ corner. The one exception is ``fill_way_used``, whose write mask reaches a
 duplicate-tag macro with 50 ps of hold through 33.9 ps of logic, so the
 output carries a minimum of 1 % (16.1 ps needed).
 
+The slice core's bank ports (``slice_bank_*`` and ``bank_slice_*``) carry
+the same split from the other side. A core output must reach the bank by
+the share of the bank input, so its output delay is the rest of the period,
+and a core input arrives when the share of the bank output is left. These
+ports take no skew allowance. The bank's run widened each of its port delays
+by 75 ps, which covers the skew between the flops at the two ends of any
+path that crosses the boundary once, so a second allowance on the core's
+side would count that skew twice. The minimum delays follow the bank's: core
+outputs hold for 1.5 %, and core inputs may change at the edge, except the
+fill way mask at 1 %.
+
 Every payload and duplicate-tag RAM reads only in the cycles whose data a
 compare uses. Its read enable comes from a flop of its own bank, loaded in
 the cycle before the read from the term that chooses it: the crossbar's
@@ -368,8 +383,11 @@ over four slices, the L1's four slice ports, the ring's arrival order over
 entries with the reductions of its hit vectors, its 48-way response select
 and its 48 fill and invalidation compares, the compare of a probe or an
 insert against every entry of a full-size walk cache, the 4 KiB bank's flash select and
-tag compares at 5-bit tags, and every path of the slice outside that bank.
-At full size these paths are timed before placement only, by
+tag compares at 5-bit tags, the slice core's context-table match over 32
+entries, its MSHR match over 16 MSHRs and its coverage table and sweep
+compares over 16 issuers, and every path that crosses a bank's boundary
+inside the slice, which each run times only against its share of the
+budget. At full size these paths are timed before placement only, by
 ``make synth-<unit>``. The full-size ring was also timed after global
 routing (section 4).
 
@@ -414,51 +432,57 @@ bank run, and two threads in the
 other runs. Its time is the sum of the flow's own step times. The layout
 results are given below.
 
-====  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
-Unit  Run  Cells   Area (um2)  Core util.  Die (um)       Unrouted nets  DRC violations  Flow time  Peak memory  Target
-====  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
-regs  1    9,049   1,281.8     44.3 %      58.0 x 58.0    0              0               7,729 s    3.6 GB       ``pnr-regs``
-regs  2    9,359   1,304.4     45.0 %      58.0 x 58.0    0              0               2,730 s    3.7 GB       ``pnr-regs``
-axi   1    12,069  1,766.2     44.1 %      67.5 x 67.5    0              0               5,179 s    4.6 GB       ``pnr-axi``
-axi   3    12,371  1,769.6     44.9 %      67.0 x 67.0    0              0               6,944 s    4.3 GB       ``pnr-axi``
-ring  2    6,668   837.5       26.9 %      60.0 x 60.0    0              0               3,673 s    3.1 GB       ``pnr-ring``
-pool  3    40,567  6,292.1     42.3 %      126.1 x 126.1  0              0               5,419 s    14.6 GB      ``pnr-pool``
-l1    2    34,557  4,901.4     43.5 %      110.3 x 110.3  0              0               3,784 s    11.8 GB      ``pnr-l1``
-l1    3    35,407  4,963.3     44.0 %      110.3 x 110.3  0              0               3,183 s    12.0 GB      ``pnr-l1``
-xbar  4    19,131  1,830.6     8.6 %       150.0 x 150.0  0              0               2,877 s    13.6 GB      ``pnr-xbar``
-xbar  5    19,840  1,881.6     8.8 %       150.0 x 150.0  0              0               1,865 s    13.9 GB      ``pnr-xbar``
-bank  2    48,249  12,483.5    41.3 %      182.0 x 182.0  0              0               5,995 s    18.4 GB      ``pnr-bank``
-====  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
+======  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
+Unit    Run  Cells   Area (um2)  Core util.  Die (um)       Unrouted nets  DRC violations  Flow time  Peak memory  Target
+======  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
+regs    1    9,049   1,281.8     44.3 %      58.0 x 58.0    0              0               7,729 s    3.6 GB       ``pnr-regs``
+regs    2    9,359   1,304.4     45.0 %      58.0 x 58.0    0              0               2,730 s    3.7 GB       ``pnr-regs``
+axi     1    12,069  1,766.2     44.1 %      67.5 x 67.5    0              0               5,179 s    4.6 GB       ``pnr-axi``
+axi     3    12,371  1,769.6     44.9 %      67.0 x 67.0    0              0               6,944 s    4.3 GB       ``pnr-axi``
+ring    2    6,668   837.5       26.9 %      60.0 x 60.0    0              0               3,673 s    3.1 GB       ``pnr-ring``
+pool    3    40,567  6,292.1     42.3 %      126.1 x 126.1  0              0               5,419 s    14.6 GB      ``pnr-pool``
+l1      2    34,557  4,901.4     43.5 %      110.3 x 110.3  0              0               3,784 s    11.8 GB      ``pnr-l1``
+l1      3    35,407  4,963.3     44.0 %      110.3 x 110.3  0              0               3,183 s    12.0 GB      ``pnr-l1``
+xbar    4    19,131  1,830.6     8.6 %       150.0 x 150.0  0              0               2,877 s    13.6 GB      ``pnr-xbar``
+xbar    5    19,840  1,881.6     8.8 %       150.0 x 150.0  0              0               1,865 s    13.9 GB      ``pnr-xbar``
+bank    2    48,249  12,483.5    41.3 %      182.0 x 182.0  0              0               5,995 s    18.4 GB      ``pnr-bank``
+bank    3    48,487  12,503.0    41.3 %      182.0 x 182.0  0              0               5,437 s    18.4 GB      ``pnr-bank``
+bank2m  1    19,874  3,840.2     41.7 %      104.1 x 104.1  0              0               1,794 s    7.9 GB       ``pnr-bank2m``
+======  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
 
 The worst slack of each check and the setup and hold TNS, in ps, are given
 below.
 
-====  ===  ======  =====  =========  =====  ========  ========  =======  ============
-Unit  Run  Corner  Setup  Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
-====  ===  ======  =====  =========  =====  ========  ========  =======  ============
-regs  1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
-regs  1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
-regs  2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
-regs  2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
-axi   1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
-axi   1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
-axi   3    WC      329.1  0.0        59.0   0.0       1,420.8   82.1     ``pnr-axi``
-axi   3    BC      543.8  0.0        3.2    0.0       1,564.0   10.7     ``pnr-axi``
-ring  2    WC      423.2  0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
-ring  2    BC      564.7  0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
-pool  3    WC      89.6   0.0        53.5   0.0       1,223.2   93.4     ``pnr-pool``
-pool  3    BC      437.8  0.0        4.8    0.0       1,478.5   22.3     ``pnr-pool``
-l1    2    WC      68.8   0.0        40.6   0.0       1,163.8   45.1     ``pnr-l1``
-l1    2    BC      313.2  0.0        -0.5   -0.5      1,413.0   10.3     ``pnr-l1``
-l1    3    WC      71.8   0.0        70.3   0.0       1,075.6   78.6     ``pnr-l1``
-l1    3    BC      328.2  0.0        11.3   0.0       1,380.8   19.3     ``pnr-l1``
-xbar  4    WC      32.7   0.0        71.6   0.0       1,514.0   71.6     ``pnr-xbar``
-xbar  4    BC      385.2  0.0        -5.6   -93.3     1,599.9   11.6     ``pnr-xbar``
-xbar  5    WC      54.4   0.0        86.4   0.0       1,487.4   97.3     ``pnr-xbar``
-xbar  5    BC      371.3  0.0        -1.0   -1.0      1,587.3   23.9     ``pnr-xbar``
-bank  2    WC      1.3    0.0        52.6   0.0       995.6     99.4     ``pnr-bank``
-bank  2    BC      329.8  0.0        -7.5   -16.8     1,308.6   28.9     ``pnr-bank``
-====  ===  ======  =====  =========  =====  ========  ========  =======  ============
+======  ===  ======  =====  =========  =====  ========  ========  =======  ============
+Unit    Run  Corner  Setup  Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
+======  ===  ======  =====  =========  =====  ========  ========  =======  ============
+regs    1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
+regs    1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
+regs    2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
+regs    2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
+axi     1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
+axi     1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
+axi     3    WC      329.1  0.0        59.0   0.0       1,420.8   82.1     ``pnr-axi``
+axi     3    BC      543.8  0.0        3.2    0.0       1,564.0   10.7     ``pnr-axi``
+ring    2    WC      423.2  0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
+ring    2    BC      564.7  0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
+pool    3    WC      89.6   0.0        53.5   0.0       1,223.2   93.4     ``pnr-pool``
+pool    3    BC      437.8  0.0        4.8    0.0       1,478.5   22.3     ``pnr-pool``
+l1      2    WC      68.8   0.0        40.6   0.0       1,163.8   45.1     ``pnr-l1``
+l1      2    BC      313.2  0.0        -0.5   -0.5      1,413.0   10.3     ``pnr-l1``
+l1      3    WC      71.8   0.0        70.3   0.0       1,075.6   78.6     ``pnr-l1``
+l1      3    BC      328.2  0.0        11.3   0.0       1,380.8   19.3     ``pnr-l1``
+xbar    4    WC      32.7   0.0        71.6   0.0       1,514.0   71.6     ``pnr-xbar``
+xbar    4    BC      385.2  0.0        -5.6   -93.3     1,599.9   11.6     ``pnr-xbar``
+xbar    5    WC      54.4   0.0        86.4   0.0       1,487.4   97.3     ``pnr-xbar``
+xbar    5    BC      371.3  0.0        -1.0   -1.0      1,587.3   23.9     ``pnr-xbar``
+bank    2    WC      1.3    0.0        52.6   0.0       995.6     99.4     ``pnr-bank``
+bank    2    BC      329.8  0.0        -7.5   -16.8     1,308.6   28.9     ``pnr-bank``
+bank    3    WC      -20.8  -28.3      75.9   0.0       997.9     96.1     ``pnr-bank``
+bank    3    BC      318.4  0.0        8.7    0.0       1,315.4   27.1     ``pnr-bank``
+bank2m  1    WC      144.1  0.0        78.1   0.0       1,329.4   88.2     ``pnr-bank2m``
+bank2m  1    BC      322.5  0.0        11.0   0.0       1,509.0   19.3     ``pnr-bank2m``
+======  ===  ======  =====  =========  =====  ========  ========  =======  ============
 
 The first register block run failed on hold at BC. After CTS, 459 endpoints
 missed hold by up to 61.6 ps, and the flow's repair met them with 593 hold
@@ -814,8 +838,34 @@ routed with no router violation, and setup, recovery and removal are met at
 both corners, setup at WC by 1.3 ps. Hold at BC misses on the
 input-to-output path from ``fill_way[0]`` to ``fill_way_used[0]``, with a
 total of -16.8 ps, where the global-route result met the 10 ps repair
-margin. A further run would repair hold 20 ps past zero, as the third L1 run
-does, and was not made for time. The rest of the slice has no layout run.
+margin.
+
+The third bank run resumed from the placement of the second with hold
+repaired 20 ps past zero (``HOLD_SLACK_MARGIN``), as the third L1 run does,
+and six threads from CTS on. The RTL of the bank is that of the second run.
+The CTS repair met 935 hold endpoints with 1,354 buffers, and the
+global-route repair met 74 more with 129 buffers and left 21.7 ps of setup
+slack. Detailed routing took 57.9 minutes at a peak of 18.4 GB, with 21,276
+violations after the first pass and none at the end. Hold now meets at both
+corners, by 8.7 ps at BC. Setup at WC misses by 20.8 ps (-28.3 ps in all)
+on the input-to-output path from ``compare_vpn[4]`` to ``hit_entry[107]``,
+the tag compare and way select of the bank, which the 10 % input and 15 %
+output budgets leave 1,875 ps less the skew allowance at each end. The path
+runs through four buffers that drive 13 to 36 loads each, and the routed
+wires took the 21.7 ps that the global-route estimate had left. This is the
+bank's second finished attempt, so the bank is listed as a miss with its
+best figure, the second run's 7.5 ps hold miss at BC.
+
+The 2 MiB superpage bank (``pnr-bank2m``) is laid out at full size, with
+its 32 sets of 4 ways, its 16 macros and 5-bit context tags, and the bank
+port budgets of section 2 and the 20 ps setup and hold margins of the 4 KiB
+bank. Its first run passes every criterion. Its steps up to global routing
+ran with two threads beside the 4 KiB bank's detailed routing, and detailed
+routing with six. The CTS repair met 884 hold endpoints with 1,183 buffers,
+and the global-route step found none left. Detailed routing took 19.4
+minutes and five passes, from 8,365 violations after the first to none, at a
+peak of 7.9 GB. The 1 GiB and 512 GiB banks are the same module with 16
+sets instead of 32 and are not laid out.
 
 Notes
 =====

@@ -331,7 +331,7 @@ the worst setup path of the top that starts or ends at a unit model.
 | xbar  | 146602 | 17467.3 |      0 |  928.5 |  1627.5 |  1035.7 |  336.7 |          - |    79.4 |    36.9 | `synth-xbar`  |
 | l1    |  71116 |  9749.9 |      0 |  256.3 |   770.8 |   314.4 |      - |          - |    45.3 |    36.5 | `synth-l1`    |
 | pool  | 187935 | 28061.1 |      0 |  624.9 |   668.8 |   593.2 |  312.3 |          - |    25.8 |    30.4 | `synth-pool`  |
-| slice | 286362 | 49645.2 |    112 |  436.7 |   555.5 |   601.6 |      - |          - |    24.4 |     7.7 | `synth-slice` |
+| slice | 287336 | 49723.7 |    112 |  436.6 |   529.8 |   602.9 |      - |          - |    31.2 |     7.7 | `synth-slice` |
 | top   |      5 |     0.9 |      0 |      - |  1631.6 |       - |      - |      730.7 |    46.3 |    30.8 | `synth-top`   |
 
 Setup meets the margin on every unit and on the top. Hold fails before
@@ -344,7 +344,7 @@ memory port's in2reg path is the same mark at the port.
 
 Every row comes from one run of each target on the RTL of this repository,
 made one or two at a time on a machine shared with layouts and simulations.
-`make synth-pool` took 52 minutes there, `synth-slice` 14 to 24,
+`make synth-pool` took 52 minutes there, `synth-slice` 12 to 24,
 `synth-xbar` 18, `synth-l1` 12 and `synth-top` about 4, and the other units
 under two minutes each. Against the earlier runs of the same units only the
 L1 and top rows changed, after the L1 entry count became a parameter and two
@@ -356,17 +356,22 @@ gave 286,095 cells and an in2reg slack of 436.7 ps, because the crossbar's
 request valid loads four more flops. `make synth-top` was run again with the
 models of that slice run, and its row did not change. Keeping the MSHR's
 result register and result coverage key apart from the fill copies then gave
-the row above. These flops had been folded into the fill copies that load
+286,362 cells. These flops had been folded into the fill copies that load
 the same bits, so the duplicate-tag copy also drove the walk-epoch check.
 The MSHRs gained 119 flops, the slice's cells went from 286,095 to 286,362,
 its reg2reg slack from 544.7 ps to 555.5 ps and its slow-corner hold slack
 from 31.2 ps to 24.4 ps (`pool_slice_rsp_valid` into the result valid flop),
 and in2reg, reg2out and the fast-corner hold did not change.
 `make synth-top` was run again with the models of this slice run, and its
-row did not change either. In
+row did not change either. The row above comes from the run after the slice
+was split into its core (`sst_l2_slice_core`) and its four banks, which
+moves no logic across a flop. Against the run before the split, ABC mapped
+974 more cells, the reg2reg slack fell from 555.5 ps to 529.8 ps and the
+slow-corner hold slack rose from 24.4 ps to 31.2 ps. `make synth-top` with
+the models of that run gave the same row as before. In
 earlier runs Yosys peaked at 1.3 GB (`synth-xbar`), and no run, OpenSTA included,
-went above 1.7 GB of resident memory. The last slice run took 14 minutes and
-peaked at 1.2 GB in Yosys and 1.6 GB in OpenSTA.
+went above 1.7 GB of resident memory. The last slice run took 12 minutes and
+peaked at 1.6 GB (GNU time over the whole target).
 
 The crossbar is a combinational network between 24,302 input bits and
 22,588 output bits with 128 flops. An earlier run of `make synth-xbar` was
@@ -416,8 +421,9 @@ The configs take regs and axi at full size, and the ring and the crossbar
 (4 cores, 1 slice), the L1 (one slice port, 12 entries) and the walker pool
 (1 slice, 2 walkers, walk caches of 8, 8 and 4 entries) at reduced sizes,
 through parameters that the top never sets. The slice is too large for one
-run, and its 4 KiB bank (`bank`, 4 context-table entries) has its own
-config. The ring is under 40,000 cells but is laid out at the small build's
+run, so it is laid out in parts: its 4 KiB bank (`bank`, 4 context-table
+entries), its 2 MiB bank at full size (`bank2m`) and the slice core without
+its banks (`slice`, 8 context-table entries, 4 MSHRs and 4 fence issuers). The ring is under 40,000 cells but is laid out at the small build's
 size, because its full-size detailed routing outgrew the shared machine. A
 unit passes when every net is routed, the router reports no DRC violation,
 setup, hold, recovery and removal have no negative slack at both corners,
@@ -444,6 +450,8 @@ and every port has a minimum and a maximum delay. Slacks are in ps.
 | l1 | 3 | 35407 | 4963.3 | 71.8 | 70.3 | 328.2 | 11.3 | 0 | passed, one slice port and 12 entries, hold repaired 20 ps past zero | `pnr-l1` |
 | bank | 1 | 45965 | - | - | - | - | - | - | not finished, global-route step stopped at the legalization of two repair buffers, 3 endpoints short of setup by up to 2.3 ps after CTS, earlier budgets | `pnr-bank` |
 | bank | 2 | 48249 | 12483.5 | 1.3 | 52.6 | 329.8 | -7.5 | 0 | failed, hold at BC on `fill_way[0]` to `fill_way_used[0]` (-16.8 ps TNS), 4 KiB bank with 4 context-table entries and its 24 macros, peak 18.8 GB | `pnr-bank` |
+| bank | 3 | 48487 | 12503.0 | -20.8 | 75.9 | 318.4 | 8.7 | 0 | failed, setup at WC on `compare_vpn[4]` to `hit_entry[107]` (-28.3 ps TNS), resumed from run 2's placement with hold repaired 20 ps past zero, peak 18.4 GB | `pnr-bank` |
+| bank2m | 1 | 19874 | 3840.2 | 144.1 | 78.1 | 322.5 | 11.0 | 0 | passed, 2 MiB superpage bank at full size with its 16 macros, peak 7.9 GB | `pnr-bank2m` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
@@ -467,7 +475,8 @@ cells with a 0.3 placement density and padding, and its fifth run resumes
 from that placement with hold repaired 20 ps past zero and the repair's
 buffer cap raised to 35 %. The bank's first run had the budgets from
 before the fill register was copied per bank, and its second run the
-present RTL and budgets. The rest of the slice has not been laid out.
+present RTL and budgets, and its third run resumed from that placement with
+hold repaired 20 ps past zero.
 
 ## Known issues
 
@@ -679,9 +688,9 @@ Weaknesses found while testing:
   seed, and CI runs that seed alone. `make top-seeds` runs the listed tests
   on other seeds, outside CI. Each seed in `SEEDS` replaces the listed seed
   of every check in `SEED_RUNS` (by default every listed run), and the runs
-  keep their own logs. On the RTL of this repository, all 129 listed
-  top-level runs of the three builds passed on seed 6001 (`make top-seeds
-  SEEDS=6001`, with the builds of the last `.ci/run`). Earlier, before the
+  keep their own logs. Before the slice was split into its core and
+  banks, all 129 runs then listed passed on seed 6001 (`make top-seeds
+  SEEDS=6001`). That has not been repeated on the present RTL. Earlier, before the
   slice, checker and testbench changes, with the L1 drain change in, all
   44 small-build runs passed on seeds 3001, 3002 and 3003 (132 of 132), and
   `merged_ad_denied_hw_ad_off` and `merged_ad_write_denied` passed on the
@@ -754,9 +763,9 @@ Weaknesses found while testing:
   waiter is a store that is sent again. Of the small-build runs only
   `l1_resent_store_fill` needs that allowance. The rules and the bank 0
   check of the first access after reset apply to every top-level run, and
-  the last `.ci/run` passed all 129 on the three builds. The tests
+  the last `.ci/run` passed all 135 on the three builds. The tests
   `axi_first_id_after_reset`, `ad_retry_limit` and `l1_resent_store_fill`
-  are listed for the small build alone.
+  now run on all three builds.
 - `axi_exclusive_okay` stands in for an exclusive monitor, which the
   reference model lacks, by marking the PTE's table page as an error page
   in the model memory while the forced OKAY is pending.
