@@ -428,8 +428,8 @@ the register block, memory port and ring and the second register block run,
 six threads in the third walker pool run, the second and third L1 runs,
 the detailed routing of the second crossbar run, the fourth crossbar run,
 the detailed routing of the fifth and the detailed routing of the second
-bank run, and two threads in the
-other runs. Its time is the sum of the flow's own step times. The layout
+bank run, the third bank run from CTS on, the detailed routing of the 2 MiB
+bank run and the whole slice core run, and two threads in the other runs. Its time is the sum of the flow's own step times. The layout
 results are given below.
 
 ======  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
@@ -448,41 +448,44 @@ xbar    5    19,840  1,881.6     8.8 %       150.0 x 150.0  0              0    
 bank    2    48,249  12,483.5    41.3 %      182.0 x 182.0  0              0               5,995 s    18.4 GB      ``pnr-bank``
 bank    3    48,487  12,503.0    41.3 %      182.0 x 182.0  0              0               5,437 s    18.4 GB      ``pnr-bank``
 bank2m  1    19,874  3,840.2     41.7 %      104.1 x 104.1  0              0               1,794 s    7.9 GB       ``pnr-bank2m``
+slice   1    44,825  12,227.5    42.9 %      177.1 x 177.1  0              0               3,557 s    18.0 GB      ``pnr-slice``
 ======  ===  ======  ==========  ==========  =============  =============  ==============  =========  ===========  ============
 
 The worst slack of each check and the setup and hold TNS, in ps, are given
 below.
 
-======  ===  ======  =====  =========  =====  ========  ========  =======  ============
-Unit    Run  Corner  Setup  Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
-======  ===  ======  =====  =========  =====  ========  ========  =======  ============
-regs    1    WC      469.4  0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
-regs    1    BC      583.3  0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
-regs    2    WC      409.9  0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
-regs    2    BC      554.0  0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
-axi     1    WC      382.7  0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
-axi     1    BC      540.3  0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
-axi     3    WC      329.1  0.0        59.0   0.0       1,420.8   82.1     ``pnr-axi``
-axi     3    BC      543.8  0.0        3.2    0.0       1,564.0   10.7     ``pnr-axi``
-ring    2    WC      423.2  0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
-ring    2    BC      564.7  0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
-pool    3    WC      89.6   0.0        53.5   0.0       1,223.2   93.4     ``pnr-pool``
-pool    3    BC      437.8  0.0        4.8    0.0       1,478.5   22.3     ``pnr-pool``
-l1      2    WC      68.8   0.0        40.6   0.0       1,163.8   45.1     ``pnr-l1``
-l1      2    BC      313.2  0.0        -0.5   -0.5      1,413.0   10.3     ``pnr-l1``
-l1      3    WC      71.8   0.0        70.3   0.0       1,075.6   78.6     ``pnr-l1``
-l1      3    BC      328.2  0.0        11.3   0.0       1,380.8   19.3     ``pnr-l1``
-xbar    4    WC      32.7   0.0        71.6   0.0       1,514.0   71.6     ``pnr-xbar``
-xbar    4    BC      385.2  0.0        -5.6   -93.3     1,599.9   11.6     ``pnr-xbar``
-xbar    5    WC      54.4   0.0        86.4   0.0       1,487.4   97.3     ``pnr-xbar``
-xbar    5    BC      371.3  0.0        -1.0   -1.0      1,587.3   23.9     ``pnr-xbar``
-bank    2    WC      1.3    0.0        52.6   0.0       995.6     99.4     ``pnr-bank``
-bank    2    BC      329.8  0.0        -7.5   -16.8     1,308.6   28.9     ``pnr-bank``
-bank    3    WC      -20.8  -28.3      75.9   0.0       997.9     96.1     ``pnr-bank``
-bank    3    BC      318.4  0.0        8.7    0.0       1,315.4   27.1     ``pnr-bank``
-bank2m  1    WC      144.1  0.0        78.1   0.0       1,329.4   88.2     ``pnr-bank2m``
-bank2m  1    BC      322.5  0.0        11.0   0.0       1,509.0   19.3     ``pnr-bank2m``
-======  ===  ======  =====  =========  =====  ========  ========  =======  ============
+======  ===  ======  ======  =========  =====  ========  ========  =======  ============
+Unit    Run  Corner  Setup   Setup TNS  Hold   Hold TNS  Recovery  Removal  Target
+======  ===  ======  ======  =========  =====  ========  ========  =======  ============
+regs    1    WC      469.4   0.0        38.3   0.0       1,208.2   46.9     ``pnr-regs``
+regs    1    BC      583.3   0.0        -3.6   -101.4    1,471.0   3.8      ``pnr-regs``
+regs    2    WC      409.9   0.0        61.4   0.0       1,181.3   67.4     ``pnr-regs``
+regs    2    BC      554.0   0.0        5.1    0.0       1,459.0   15.3     ``pnr-regs``
+axi     1    WC      382.7   0.0        36.8   0.0       1,444.3   67.5     ``pnr-axi``
+axi     1    BC      540.3   0.0        -8.7   -171.4    1,568.4   9.9      ``pnr-axi``
+axi     3    WC      329.1   0.0        59.0   0.0       1,420.8   82.1     ``pnr-axi``
+axi     3    BC      543.8   0.0        3.2    0.0       1,564.0   10.7     ``pnr-axi``
+ring    2    WC      423.2   0.0        65.3   0.0       1,199.7   94.6     ``pnr-ring``
+ring    2    BC      564.7   0.0        2.3    0.0       1,439.4   19.9     ``pnr-ring``
+pool    3    WC      89.6    0.0        53.5   0.0       1,223.2   93.4     ``pnr-pool``
+pool    3    BC      437.8   0.0        4.8    0.0       1,478.5   22.3     ``pnr-pool``
+l1      2    WC      68.8    0.0        40.6   0.0       1,163.8   45.1     ``pnr-l1``
+l1      2    BC      313.2   0.0        -0.5   -0.5      1,413.0   10.3     ``pnr-l1``
+l1      3    WC      71.8    0.0        70.3   0.0       1,075.6   78.6     ``pnr-l1``
+l1      3    BC      328.2   0.0        11.3   0.0       1,380.8   19.3     ``pnr-l1``
+xbar    4    WC      32.7    0.0        71.6   0.0       1,514.0   71.6     ``pnr-xbar``
+xbar    4    BC      385.2   0.0        -5.6   -93.3     1,599.9   11.6     ``pnr-xbar``
+xbar    5    WC      54.4    0.0        86.4   0.0       1,487.4   97.3     ``pnr-xbar``
+xbar    5    BC      371.3   0.0        -1.0   -1.0      1,587.3   23.9     ``pnr-xbar``
+bank    2    WC      1.3     0.0        52.6   0.0       995.6     99.4     ``pnr-bank``
+bank    2    BC      329.8   0.0        -7.5   -16.8     1,308.6   28.9     ``pnr-bank``
+bank    3    WC      -20.8   -28.3      75.9   0.0       997.9     96.1     ``pnr-bank``
+bank    3    BC      318.4   0.0        8.7    0.0       1,315.4   27.1     ``pnr-bank``
+bank2m  1    WC      144.1   0.0        78.1   0.0       1,329.4   88.2     ``pnr-bank2m``
+bank2m  1    BC      322.5   0.0        11.0   0.0       1,509.0   19.3     ``pnr-bank2m``
+slice   1    WC      -187.9  -5,959.2   5.0    0.0       825.9     128.9    ``pnr-slice``
+slice   1    BC      -76.7   -252.7     -97.1  -234.8    1,296.2   38.6     ``pnr-slice``
+======  ===  ======  ======  =========  =====  ========  ========  =======  ============
 
 The first register block run failed on hold at BC. After CTS, 459 endpoints
 missed hold by up to 61.6 ps, and the flow's repair met them with 593 hold
@@ -866,6 +869,46 @@ and the global-route step found none left. Detailed routing took 19.4
 minutes and five passes, from 8,365 violations after the first to none, at a
 peak of 7.9 GB. The 1 GiB and 512 GiB banks are the same module with 16
 sets instead of 32 and are not laid out.
+
+The slice core (``pnr-slice``) is laid out with 8 context-table entries,
+4 MSHRs and 4 fence issuers, with its bank ports budgeted as in section
+1.1. An earlier run of the core, with the skew allowance on its bank ports
+and the walk-epoch table reshaped for ``ISSUERS``, was stopped at the start
+of detailed routing and is not an attempt. Its first run on the present RTL
+finished. The CTS repair met 1,795 hold endpoints with 2,532 buffers and
+the global-route repair 281 more with 190, but neither could repair every
+setup and hold endpoint, and the global-route result missed setup by
+217.5 ps. Detailed routing took 38.7 minutes, from 13,534 violations after
+the first pass to none after 14, at a peak of 18.0 GB. Every net is routed
+with no router violation, and 93 endpoint checks fail, all on paths that
+cross a bank boundary, as listed below.
+
+=============================================  =========  =====  ========  ===================================
+Endpoints                                      Check      Count  Worst ps  Start
+=============================================  =========  =====  ========  ===================================
+duplicate-tag macro write enables              setup WC   40     -187.9    ``bank_slice_fill_way_used``
+``slice_bank_fill_valid``                      setup WC   4      -159.3    ``cfg`` (``l2_enable``)
+``slice_bank_fill_valid``                      setup BC   4      -76.7     ``cfg`` (``l2_enable``)
+scan capture flops of the engine               setup WC   19     -33.7     ``bank_slice_scan_*``
+``slice_bank_inval_clear_hits``                setup WC   1      -16.3     engine compare
+duplicate-tag macro write enables              hold BC    2      -97.1     ``bank_slice_fill_way_used``
+scan capture flops of the engine               hold BC    23     -6.4      ``bank_slice_scan_ctx_tag``
+=============================================  =========  =====  ========  ===================================
+
+Every failure comes from the split of a path between the core and a bank,
+not from logic inside the core. The bank's fill way mask reaches the
+duplicate-tag write enables, which the 10 % share of the bank output leaves
+250 ps for the core's AND gates and the wires to 40 macros across the die,
+which the routed path exceeds by up to 187.9 ps. The scan inputs arrive at 95 % of
+the period, and their capture flops need more hold delay at BC than the
+remaining 5 % allows at WC. The configuration input carries the 30 % unit
+budget and its 75 ps allowance, and the fill valid must leave by 35 %. In
+the routed 4 KiB bank the scan outputs meet their share with 680.8 ps to
+spare and the fill way mask with 117.7 ps (``report_checks`` run by hand),
+so the scan share can move towards the core, but the fill way mask cannot
+move far enough. A second attempt needs the fill way mask and the
+configuration gate of the fill valid moved in the RTL, so that neither
+crosses the boundary in the cycle in which it is used.
 
 Notes
 =====

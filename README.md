@@ -143,28 +143,28 @@ and prints the tally, the checks that used the most CPU time, the CPU time by
 kind of check, and the wall and CPU time of `make ci`. Under `make ci` every
 recipe line runs under GNU time, and each check leaves its wall and CPU
 seconds in `build/ci/cpu/<check>`. CI runs Verilator and slang lint and Yosys
-elaboration of three builds, the 12 unit tests, 129 top-level runs on three
+elaboration of three builds, the 12 unit tests, 135 top-level runs on three
 builds, the five formal proofs, the two Spike replays, the 30 mutant rows and
-the coverage check, 188 checks.
+the coverage check, 194 checks.
 
 A `.ci/run` on a clean clone with an empty HOME, on this 8-core machine,
-printed 188 passed and 0 failed, and `make ci` took 889 s of wall time and
-6,709 s of CPU time. A layout's final report and sign-off shared the
-machine for the first five minutes of that run. The CPU time by kind of
-check, as `.ci/run` printed it, is given below.
+printed 194 passed and 0 failed, and `make ci` took 684 s of wall time and
+5,277 s of CPU time, with a layout's timing report by hand beside it for its
+first two minutes. The CPU time by kind of check, as `.ci/run` printed it,
+is given below.
 
 | Part                      | CPU s  |
 |---------------------------|-------:|
-| top-level builds (3)      | 3,031  |
-| unit tests (12)           | 1,222  |
-| mutant rows (30)          | 1,064  |
-| top-level runs (129)      |   874  |
-| Yosys elaboration         |   248  |
-| Verilator and slang lint  |   195  |
-| formal, Spike, coverage   |    61  |
-| all checks                | 6,695  |
+| top-level builds (3)      | 2,346  |
+| unit tests (12)           |   981  |
+| mutant rows (30)          |   753  |
+| top-level runs (135)      |   747  |
+| Yosys elaboration         |   220  |
+| Verilator and slang lint  |   163  |
+| formal, Spike, coverage   |    47  |
+| all checks                | 5,257  |
 
-The default build alone took 1,462 CPU s, odd 981 and small 588.
+The default build alone took 1,130 CPU s, odd 734 and small 482.
 
 The unit tests and the default top-level build are coverage builds, and the
 small and odd builds are plain, because instrumentation added 35 % to the
@@ -245,9 +245,9 @@ the bound checkers), on a test-plan cover point never hit and on a missing
 data file. The plan and its cover points are in `doc/verification.rst` and
 `dv/cover`, and the exclusions with their reasons in
 `dv/cover/exclusions.txt`. On the RTL of this repository `make ci` gave 99.8
-% of lines (1,688 of 1,692) and 99.8 % of branches (585 of 586), with 56 of
-56 cover points hit, over the 12 unit tests and the 66 default-build runs
-(78 data files). Verilator places no points on continuous assignments, so the
+% of lines (1,694 of 1,698) and 99.8 % of branches (585 of 586), with 56 of
+56 cover points hit, over the 12 unit tests and the 69 default-build runs
+(81 data files). Verilator places no points on continuous assignments, so the
 line figure covers procedural code only, and toggle coverage is not
 measured.
 
@@ -452,6 +452,7 @@ and every port has a minimum and a maximum delay. Slacks are in ps.
 | bank | 2 | 48249 | 12483.5 | 1.3 | 52.6 | 329.8 | -7.5 | 0 | failed, hold at BC on `fill_way[0]` to `fill_way_used[0]` (-16.8 ps TNS), 4 KiB bank with 4 context-table entries and its 24 macros, peak 18.8 GB | `pnr-bank` |
 | bank | 3 | 48487 | 12503.0 | -20.8 | 75.9 | 318.4 | 8.7 | 0 | failed, setup at WC on `compare_vpn[4]` to `hit_entry[107]` (-28.3 ps TNS), resumed from run 2's placement with hold repaired 20 ps past zero, peak 18.4 GB | `pnr-bank` |
 | bank2m | 1 | 19874 | 3840.2 | 144.1 | 78.1 | 322.5 | 11.0 | 0 | passed, 2 MiB superpage bank at full size with its 16 macros, peak 7.9 GB | `pnr-bank2m` |
+| slice | 1 | 44825 | 12227.5 | -187.9 | 5.0 | -76.7 | -97.1 | 0 | failed on 93 endpoint checks, all on paths that cross a bank boundary (fill way mask into the duplicate-tag write enables, configuration gate of the fill valid, scan capture), slice core with 8 contexts, 4 MSHRs and 4 issuers, peak 18.0 GB | `pnr-slice` |
 
 The second register block run repairs hold with a 10 ps margin over the
 flow's estimate. The memory port's first run was started before that
@@ -476,7 +477,9 @@ from that placement with hold repaired 20 ps past zero and the repair's
 buffer cap raised to 35 %. The bank's first run had the budgets from
 before the fill register was copied per bank, and its second run the
 present RTL and budgets, and its third run resumed from that placement with
-hold repaired 20 ps past zero.
+hold repaired 20 ps past zero. The slice core's bank ports take the rest of
+the period that the bank port budgets leave, with no skew allowance,
+because the bank runs carry it.
 
 ## Known issues
 
@@ -527,14 +530,27 @@ Requirement conflicts and misses:
   passes to none after five. Every input-to-output path needs about 110 ps
   of hold delay at BC, and the fifth run's hold repair needed 4,121
   buffers, more than the repair's default cap (`doc/physical.rst`).
-- Layout, L2 slice: the slice is not laid out whole. Its 4 KiB bank
-  (`pnr-bank`, 4 context-table entries instead of 32, 48,249 cells and 24
-  macros) has one finished attempt, its second run, which routed with no
-  router violation, met setup at WC by 1.3 ps and misses hold at the fast
-  corner by 7.5 ps (-16.8 ps in all) on `fill_way[0]` to
-  `fill_way_used[0]`, an input-to-output path, with a 10 ps hold repair
-  margin. A run with a 20 ps margin has not been made. The rest of the
-  slice has no layout run.
+- Layout, L2 slice: the slice is laid out in parts, through layout-only
+  parameters that the top never sets (`doc/physical.rst`). Layout miss, 4
+  KiB bank (`pnr-bank`, 4 context-table entries instead of 32, 24 macros):
+  after two finished attempts it misses by 7.5 ps in its best run, the
+  second, on hold at the fast corner (`fill_way[0]` to `fill_way_used[0]`,
+  setup met by 1.3 ps). Its third run, with hold repaired 20 ps past zero,
+  meets hold by 8.7 ps and misses setup at WC by 20.8 ps on `compare_vpn[4]`
+  to `hit_entry[107]`, the tag compare and way select between its 10 %
+  input and 15 % output budgets. The 2 MiB bank passes at full size
+  (`pnr-bank2m`), and the 1 GiB and 512 GiB banks, the same module with 16
+  sets, are not laid out. The slice core (`pnr-slice`, 8 context-table
+  entries, 4 MSHRs and 4 fence issuers instead of 32, 16 and 16) has one
+  finished attempt, which routes with no router violation and misses
+  setup by 187.9 ps at WC and hold by 97.1 ps at BC on 93 endpoint checks.
+  Every failing path crosses a bank boundary: the fill way mask from the
+  bank into the 40 duplicate-tag write enables, the configuration gate of
+  the fill valid, and the capture of the scan outputs. The split of these
+  paths between the two runs leaves the core less time than the routed
+  path needs, and a second attempt needs the fill way mask and the fill
+  valid gate moved in the RTL first. The reduced sizes of the bank and the
+  core are never simulated.
 - Release 1.0 is not declared, and the ID register reads version 0x0001.
 - Netlist checks (outside CI, small build only, `doc/verification.rst`):
   the small build synthesizes flat to 1,007,999 cells (`make
@@ -570,12 +586,12 @@ Requirement conflicts and misses:
   is not held to the bound. Every run prints how many fences were held to
   the bound and how many were excused. A late slice done fails an
   assertion of its own.
-- CI time: `make ci` took 889 s of wall time and 6,709 CPU s in the last
+- CI time: `make ci` took 684 s of wall time and 5,277 CPU s in the last
   `.ci/run` (Building and testing), inside the half-hour aim. Earlier runs,
   which shared the machine with a layout, took 10,433 to 11,070 CPU s for
   nearly the same checks, so the CPU time depends on the machine's load
   and the figure of one run is not a bound. On a 2-core machine the last
-  run would need at least 56 minutes, inside CI's two-hour limit.
+  run would need at least 44 minutes, inside CI's two-hour limit.
 - Two slices are no longer built at the top level. The slices3 build (16
   cores, 3 slices) was folded into odd, which now has 3 slices instead of
   2, to save one top-level build of the whole block. Two slices are run by
