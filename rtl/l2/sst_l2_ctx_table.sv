@@ -55,8 +55,8 @@ module sst_l2_ctx_table
   // Victim, free entries first
   // ---------------------------------------------------------------------------
   // An unpinned victim always exists, because at most 17 of the 32 tags are
-  // pinned (16 MSHRs and the compare stage). A table reduced for layout can
-  // have every entry pinned, so it is never simulated.
+  // pinned (16 MSHRs and the compare stage). A table reduced for layout must
+  // keep more entries than its MSHRs plus one, as the core's layout does.
   logic [ CONTEXTS-1:0] victim_request;
   logic [ CONTEXTS-1:0] victim_grant;
   /* verilator lint_off UNUSEDSIGNAL */
