@@ -1693,7 +1693,7 @@ zero without error).
 ======  ================  ======  ============  =================================================
 Offset  Name              Access  Reset         Contents
 ======  ================  ======  ============  =================================================
-0x000   ``ID``            RO      0x53540001    magic number and register map version
+0x000   ``ID``            RO      0x53540100    magic number and release version     
 0x004   ``BUILD``         RO      build         ``N_CORES``, ``N_SLICES`` and ``N_WALKERS``
 0x010   ``CTRL``          RW      0x0000003F    unit enables
 0x014   ``AD_RETRY``      RW      0x00000010    A/D exclusive retry limit
@@ -1720,7 +1720,7 @@ itself (0x00080410 in the default build).
 Register          Bits     Field               Reset   Meaning
 ================  =======  ==================  ======  ===========================================
 ``ID``            31:16    ``MAGIC``           0x5354  identifies the block
-``ID``            15:0     ``VERSION``         0x0001  register map version
+``ID``            15:0     ``VERSION``         0x0100  release: major in bits 15:8, minor in 7:0
 ``BUILD``         4:0      ``CORES``           build   ``N_CORES``
 ``BUILD``         10:8     ``SLICES``          build   ``N_SLICES``
 ``BUILD``         19:16    ``WALKERS``         build   ``N_WALKERS``

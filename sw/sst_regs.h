@@ -18,7 +18,7 @@
  * ----------------------------------------------------------------------------- */
 #define SST_REG_ID_OFFSET            0x000u
 #define SST_REG_ID_ACCESS            SST_ACCESS_RO
-#define SST_REG_ID_RESET             0x53540001u
+#define SST_REG_ID_RESET             0x53540100u
 
 /* reset value depends on the build */
 #define SST_REG_BUILD_OFFSET         0x004u
@@ -89,7 +89,7 @@
  * ----------------------------------------------------------------------------- */
 #define SST_ID_VERSION_SHIFT         0u
 #define SST_ID_VERSION_MASK          0x0000FFFFu
-#define SST_ID_VERSION_RESET         0x0001u
+#define SST_ID_VERSION_RESET         0x0100u
 #define SST_ID_MAGIC_SHIFT           16u
 #define SST_ID_MAGIC_MASK            0xFFFF0000u
 #define SST_ID_MAGIC_RESET           0x5354u

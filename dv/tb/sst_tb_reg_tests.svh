@@ -67,7 +67,7 @@
     spec_reg("LOG_GPA_HI",   'h064, REG_RO);
 
     spec_field("ID",           "MAGIC",          31, 16, 'h5354);
-    spec_field("ID",           "VERSION",        15, 0,  'h0001);
+    spec_field("ID",           "VERSION",        15, 0,  'h0100);
     spec_field("BUILD",        "CORES",          4,  0,  N_CORES);
     spec_field("BUILD",        "SLICES",         10, 8,  N_SLICES);
     spec_field("BUILD",        "WALKERS",        19, 16, N_WALKERS);

@@ -434,6 +434,12 @@ package sst_pkg;
     endcase
   endfunction
 
+  // The reserved kind (encoding 7) fences nothing, so no walk epoch records it.
+  function automatic logic sst_fence_reserved(sst_fence_t fence);
+    return !(fence.kind inside {FENCE_VS_VA_ASID, FENCE_VS_ASID, FENCE_VS_VA, FENCE_VS_ALL, FENCE_G_GPA,
+                                FENCE_G_VMID, FENCE_G_ALL});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // 4 KiB page inside a leaf
   // ---------------------------------------------------------------------------

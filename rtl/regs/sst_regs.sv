@@ -66,7 +66,7 @@ module sst_regs
   localparam logic [ADDR_W-1:0] ADDR_LOG_GPA_HI = 12'h064;
 
   localparam logic [15:0] ID_MAGIC = 16'h5354;
-  localparam logic [15:0] ID_VERSION = 16'h0001;
+  localparam logic [15:0] ID_VERSION = 16'h0100;
 
   // LOG_CTRL command bits
   localparam int unsigned LOG_CTRL_POP = 0;

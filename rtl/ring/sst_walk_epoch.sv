@@ -47,7 +47,13 @@ module sst_walk_epoch
   logic [MAX_CORES-1:0] arrive_onehot;
   logic [MAX_CORES-1:0] overwrite_onehot;
 
-  assign arrive_onehot    = arrive_valid ? (MAX_CORES'(1) << arrive_msg.issuer) : '0;
+  // A reserved-kind message is not recorded. Recorded, it would take its
+  // issuer's descriptor, and a watched descriptor that is overwritten drops
+  // the request whatever either message covers.
+  logic arrive_recorded;
+
+  assign arrive_recorded  = arrive_valid && !sst_fence_reserved(arrive_msg.fence);
+  assign arrive_onehot    = arrive_recorded ? (MAX_CORES'(1) << arrive_msg.issuer) : '0;
   assign overwrite_onehot = arrive_onehot & desc_written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -231,12 +231,6 @@ package sst_walk_pkg;
     endcase
   endfunction
 
-  // the reserved kind, which the epoch never records
-  function automatic logic sst_fence_reserved(sst_fence_t fence);
-    return !(fence.kind inside {FENCE_VS_VA_ASID, FENCE_VS_ASID, FENCE_VS_VA, FENCE_VS_ALL, FENCE_G_GPA,
-                                FENCE_G_VMID, FENCE_G_ALL});
-  endfunction
-
   // Walk-cache entries follow the cache's own rule. Non-leaf entries go only
   // with the types without an address, and virtualized VS-stage entries also
   // with every G-stage type. A GPA message takes every guest page-table page

@@ -462,19 +462,12 @@ module sst_walker_pool
       ring_pool_msg.fence, insert.cache, insert.ctx, insert.is_global
   );
 
-  // A reserved-kind message is kept out of the epoch. Recorded, it would take
-  // its issuer's descriptor, and a watched descriptor that is overwritten
-  // drops the insert whatever either message covers.
-  logic epoch_arrive;
-
-  assign epoch_arrive = ring_pool_msg_valid && !sst_fence_reserved(ring_pool_msg.fence);
-
   sst_walk_epoch #(
       .N_HOLDERS(N_WALKERS)
   ) u_epoch (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .arrive_valid        (epoch_arrive),
+      .arrive_valid        (ring_pool_msg_valid),
       .arrive_msg          (ring_pool_msg),
       .retire              (ring_retire),
       .holder_send         (ctx_read_sent),

@@ -134,6 +134,12 @@ module tb_epoch
     return first_watched[holder][issuer] >= 0;
   endfunction
 
+  // Written from the kind encodings of the interface specification, not
+  // with the package function that the design uses.
+  function automatic bit is_reserved(sst_fence_t fence);
+    return 3'(fence.kind) == 3'd7;
+  endfunction
+
   // the check, taken on the state before the edge
   function automatic bit model_drop(stimulus_t stimulus);
     bit drop;
@@ -151,6 +157,9 @@ module tb_epoch
 
   // the clock edge
   task automatic model_edge(stimulus_t stimulus, bit drop);
+    // a message of the reserved kind is neither a generation nor watched
+    bit recorded;
+    recorded = stimulus.arrive && !is_reserved(stimulus.fence);
     if (drop) begin
       for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
         if (watches(
@@ -173,7 +182,7 @@ module tb_epoch
           waits_for[holder][issuer]     = -1;
         end
       end
-      if (stimulus.arrive && first_watched[holder][stimulus.issuer] < 0) begin
+      if (recorded && first_watched[holder][stimulus.issuer] < 0) begin
         first_watched[holder][stimulus.issuer] = model_generation[stimulus.issuer] + 1;
       end
     end
@@ -181,7 +190,7 @@ module tb_epoch
     for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
       if (stimulus.retire[issuer]) model_active[issuer] = 1'b0;
     end
-    if (stimulus.arrive) begin
+    if (recorded) begin
       model_generation[stimulus.issuer]++;
       model_active[stimulus.issuer]  = 1'b1;
       model_written[stimulus.issuer] = 1'b1;
@@ -298,7 +307,7 @@ module tb_epoch
   function automatic sst_fence_t random_fence();
     sst_fence_t fence;
     fence = '0;
-    fence.kind = sst_fence_kind_e'($urandom_range(0, 6));
+    fence.kind = sst_fence_kind_e'($urandom_range(0, 7));
     fence.virt = 1'($urandom());
     fence.vmid = VMID_W'($urandom_range(1, 2));
     fence.all_vmids = ($urandom_range(0, 3) == 0);
@@ -348,6 +357,13 @@ module tb_epoch
     stimulus.arrive = 1'b1;
     stimulus.issuer = issuer;
     stimulus.fence  = directed_fence(covering);
+    return stimulus;
+  endfunction
+
+  function automatic stimulus_t with_reserved(stimulus_t base, int issuer);
+    stimulus_t stimulus;
+    stimulus            = with_arrival(base, issuer, 1'b1);
+    stimulus.fence.kind = sst_fence_kind_e'(3'd7);
     return stimulus;
   endfunction
 
@@ -491,6 +507,20 @@ module tb_epoch
     idle(1);
     expect_drop(with_check(with_retire(quiet(), 8), 2), 1'b1);
     expect_wait(2, 1'b0);
+    pass(test_name);
+
+    // A reserved-kind message from the issuer of a watched retired
+    // descriptor is not recorded, so the descriptor is not lost and the
+    // result is kept.
+    test_name = "reserved_kind_not_recorded";
+    step(with_arrival(quiet(), 10, 1'b0), drop_unused);
+    step(with_send(quiet(), 0), drop_unused);
+    step(with_retire(quiet(), 10), drop_unused);
+    idle(1);
+    step(with_reserved(quiet(), 10), drop_unused);
+    idle(1);
+    expect_drop(with_check(quiet(), 0), 1'b0);
+    step(with_retire(quiet(), 10), drop_unused);
     pass(test_name);
 
     // a re-send clears the watch set

@@ -206,7 +206,7 @@ module tb_regs_env
     if (valid) head = model_log[0];
     else head = '{default: '0};
     case (addr)
-      ID:           return 32'h5354_0001;
+      ID:           return 32'h5354_0100;
       BUILD:        return (32'(N_WALKERS) << 16) | (32'(N_SLICES) << 8) | 32'(N_CORES);
       CTRL:         return 32'(model_ctrl);
       AD_RETRY:     return 32'(model_retry);
