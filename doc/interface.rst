@@ -379,9 +379,9 @@ translations of ``vmid`` when it is set.
 ``FENCE_G_ALL``        HFENCE.GVMA, rs1 = rs2 = x0         every virtualized translation
 =====================  ==================================  ===============================================
 
-The kind code 7 is reserved. A fence of that kind invalidates nothing, every
-node of the ring reports it done, and it is acknowledged within the 64-cycle
-bound of the address types.
+The kind code 7 is reserved. A fence of that kind invalidates nothing, drops no
+walk result, every node of the ring reports it done, and it is acknowledged within
+the 64-cycle bound of the address types.
 
 For ``FENCE_G_GPA`` the core converts ``rs1`` (the GPA shifted right by two)
 back to a byte address. A VA type matches a translation when ``addr`` lies in
@@ -1390,6 +1390,10 @@ When a new message overwrites a retired descriptor that a holder still watches, 
 holder's request counts as covered, which is the storage rule above. A dropped
 holder waits until every covering descriptor that was still active at the drop has
 retired, and then sends again.
+
+A message of the reserved kind (code 7) is not recorded at any node: it takes no
+descriptor, joins no watch set and overwrites no retired descriptor, so it drops no
+result.
 
 Coverage test
 ~~~~~~~~~~~~~

@@ -555,7 +555,7 @@ by name, and the builds they run on are those of the test list.
      - ``sst_walker_pool``: the same seven points
    * - A fence of the reserved kind (code 7) removes nothing, marks no walk
        and drops no walk result or walk-cache insert
-     - ``ring_reserved_kind``, ``unit-walker``, ``unit-l2``, ``unit-ref``
+     - ``ring_reserved_kind``, ``unit-epoch``, ``unit-walker``, ``unit-l2``, ``unit-ref``
      - none
    * - An invalidation arrives in the cycle a walk's last PTE returns
      - ``ring_fence_at_last_pte``

@@ -162,7 +162,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | By-ASID shootdown, same case | at most 300 cycles from the request | worst 181 | `top-default-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
 | Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 16 | `top-default-ring_axi_stall_fence` |
-| Fences of the reserved kind (code 7), alone, from every core at once and among other kinds under traffic | 64 cycles (as the address types), nothing removed | worst 50 cycles over 323 fences, every translation the reference model keeps still hit | `top-default-ring_reserved_kind` |
+| Fences of the reserved kind (code 7), alone, from every core at once and among other kinds under traffic | 64 cycles (as the address types), nothing removed | worst 50 cycles over 324 fences, every translation the reference model keeps still hit | `top-default-ring_reserved_kind` |
 | Shootdowns with A/D writes in flight, write responses within 5 cycles | 64 and 300 cycles | worst 16 (address and VM-scoped), 138 (ASID) | `top-default-ring_ad_write_slow_response` |
 | Fence that finds an A/D write on the bus, write response held 300 cycles | acknowledged after the write response | 17 of 17 acknowledged at most 3 cycles after the write response, none with a covered write outstanding | `top-default-ring_ad_write_slow_response` |
 | Reads outstanding on the AXI port, every read held while fences mark all 8 walks | 16 by ID | 16 on 16 IDs, at most 2 per walker | `top-default-axi_sixteen_outstanding` |
@@ -257,12 +257,11 @@ listed below, each with its reason.
 - The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
 - Top-level tests run one seed each in CI, and the other seeds of `make top-seeds` (all 129 listed runs passed on seed 6001) were last run before the slice was split into its core and banks.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
-- When an issuer fences again, every request still watching its retired descriptor is dropped, covered or not, because that is the specified storage rule, which causes extra walks under heavy fencing. The L1s and slices keep the reserved kind (code 7) in their walk epochs as well, so its fences cause such drops too, while the walker pool keeps it out of its epoch.
+- When an issuer fences again, every request still watching its retired descriptor is dropped, covered or not, because that is the specified storage rule, which causes extra walks under heavy fencing.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
 - One L1 synthesizes to 71,116 cells (`synth-l1`), mostly its 48 entries with their compares, and each L1 holds its own copy of the 16 fence descriptors of its ring node (1,748 flops), which the two L1s of a core could share.
 - The slice's macros have `wmask_in` tied high, because one mask bit would reach 57 to 162 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns (about 2,200 um2).
 - Every slice done takes one more cycle (address 3 or 4 cycles, ASID 129 or 130), because the duplicate tags are read in the cycle after the read slot is chosen.
-- The invalidation engine builds the same row-match mask twice (`dup_pending` and `dup_replaced` in `sst_inval_engine.sv`), because merging them would change the RTL of the laid-out slice core.
 - Every walk access takes one more cycle, because the memory port registers R and B, and a stalled AW or W holds back later writes, because the AW and W of one write are presented together.
 - A guest page-table page that is writable with D clear never enters the guest page-table page cache.
 - Redundant guards hide each other's loss from the unit tests: the walker pool's two walk-cache insert guards (walk marking and the epoch check), the L1's same-cycle fill check and drain drop, and the L1 slow-miss fill's in-place rewrite and overlap clearing.
