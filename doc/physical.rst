@@ -18,6 +18,16 @@ are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
+Four of the layouts in this document were made from the RTL before its last
+changes, and were not run again. The register block's run predates the
+release version in the ``ID`` register (a constant of the read multiplexer).
+The walker pool's run predates the reserved fence kind's handling: it marks no
+walk, covers no walk-cache insert and is not recorded in the walk epoch, which
+adds compares of the 3-bit fence kind to the pool's ring arrival. The L1 and
+slice-core runs predate the same epoch change in their ring nodes, a compare of
+the kind gating the arrival valid of ``sst_walk_epoch``. The unit synthesis
+figures (``synth-<unit>``) are from the present RTL.
+
 The settings shared by every unit are given below.
 
 ==========================  ========================================  =======================================

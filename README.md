@@ -248,6 +248,7 @@ listed below, each with its reason.
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`) and 5.5 ps (`pnr-axi`).
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 256.3 ps) are timed before placement only.
+- The regs, walker pool, L1 and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks had the machine; `synth-<unit>` rows are from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks ran on the small build only and on the RTL before the L1 drain change, the L1 entry-count parameter and the bank's context-table parameter, and have not been repeated on the present RTL (its flat synthesis took 138 minutes and 4.1 GB on a shared machine).
