@@ -77,17 +77,17 @@ flow's synthesis step (``pnr-l1``, ``pnr-pool``).
 ======  ======================  =========  ===========================================  ==============================================
 Unit    Top module              Full size  Laid out                                     Paths left out
 ======  ======================  =========  ===========================================  ==============================================
-regs    ``sst_regs``            7,058      full size (16 cores, 4 slices, 8 walkers)    none
+regs    ``sst_regs``            7,061      full size (16 cores, 4 slices, 8 walkers)    none
 ring    ``sst_shootdown_ring``  18,018     4 cores, 1 slice                             arrival order over 16 issuers, 11 stages
 axi     ``sst_axi_port``        9,367      full size (8 walkers)                        none
 xbar    ``sst_xbar``            146,602    4 cores, 1 slice                             grouped arbiter over 32 L1s
-l1      ``sst_l1_tlb``          71,116     1 slice port, 12 entries (31,726 cells)      four slice ports, 48-entry compares with
+l1      ``sst_l1_tlb``          70,742     1 slice port, 12 entries (31,726 cells)      four slice ports, 48-entry compares with
                                                                                         their hit reductions and response select
 pool    ``sst_walker_pool``     187,458    1 slice, 2 walkers, walk caches of 8, 8      ready offer over four slices, compares
                                            and 4 entries (39,632 cells)                 against full-size walk caches
-bank    ``sst_l2_array``        124,276    4 KiB bank, 4 contexts instead of 32         flash select and tag compares at 5-bit tags
+bank    ``sst_l2_array``        124,309    4 KiB bank, 4 contexts instead of 32         flash select and tag compares at 5-bit tags
 bank2m  ``sst_l2_array``        17,914     2 MiB superpage bank, full size              none inside the bank
-slice   ``sst_l2_slice_core``   124,638    slice 0 core without its banks, 8            context match over 32 entries, MSHR match
+slice   ``sst_l2_slice_core``   125,817    slice 0 core without its banks, 8            context match over 32 entries, MSHR match
                                            contexts, 4 MSHRs and 4 issuers              over 16, coverage table and sweep over 16
                                                                                         issuers
 ======  ======================  =========  ===========================================  ==============================================
@@ -105,9 +105,9 @@ The L1's 48 entries and the pool's 160 walk-cache entries are flops that make
 up most of each unit (two thirds of the L1's 65,612 cells with one slice
 port), so they are reduced through ``N_ENTRIES`` and ``*_CACHE_ENTRIES``.
 
-The L2 slice synthesizes to 284,263 cells with 112 register-file macros
+The L2 slice synthesizes to 285,495 cells with 112 register-file macros
 (``synth-slice``). Counted per module before flattening, its four array banks
-hold 163,903 cells and the 4 KiB bank alone 124,276, with 6,710 flops and 24
+hold 163,936 cells and the 4 KiB bank alone 124,309, with 6,710 flops and 24
 macros, so the slice is laid out as the 4 KiB bank, the 2 MiB bank and the
 core (``sst_l2_slice`` holds only the core and the banks). The flash-scope
 selects of the 4 KiB bank's 1,024 entries on 5-bit context tags make up most

@@ -180,14 +180,14 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Mutants | 30 rows, at most two waived | 39 of 39 killed, none waived (20 control, 19 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 740 touches (285 translated, 455 trapped) with no mismatch; 70 of 70 PTEs read back matched | `make spike` |
 | CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 207 passed, 0 failed; `make ci` 856 s wall, 6,546 CPU s | `.ci/run` |
-| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7058 cells, 1098.5 um2; setup in2reg 887.3, reg2reg 1774.7, reg2out 602.7; hold WC 51.3, BC -1.3 | `synth-regs` |
+| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7061 cells, 1098.8 um2; setup in2reg 888.5, reg2reg 1773.5, reg2out 602.2; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9367 cells, 1475.8 um2; setup in2reg 553.0, reg2reg 1879.8, reg2out 535.8; hold WC 46.1, BC -2.8 | `synth-axi` |
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 146602 cells, 17467.3 um2, 128 flops; setup in2reg 928.5, reg2reg 1627.5, reg2out 1035.7, in2out 336.7; hold WC 79.4, BC 36.9 | `synth-xbar` |
-| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 71116 cells, 9749.9 um2; setup in2reg 256.3, reg2reg 770.8, reg2out 314.4; hold WC 45.3, BC 36.5 | `synth-l1` |
+| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 70742 cells, 9694.2 um2; setup in2reg 280.2, reg2reg 561.4, reg2out 285.5; hold WC 46.2, BC 36.2 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 187458 cells, 28024.5 um2; setup in2reg 630.5, reg2reg 616.4, reg2out 591.2, in2out 391.7; hold WC 27.5, BC 31.3 | `synth-pool` |
-| Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 284263 cells, 49564.9 um2, 112 macros, 22,758 flops; setup in2reg 436.6, reg2reg 684.2, reg2out 602.9; hold WC 30.0, BC 7.7 | `synth-slice` |
-| Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 5 cells, 0.9 um2; setup reg2reg 1631.6, worst path to or from a unit 730.7; hold WC 46.3, BC 30.8 | `synth-top` |
+| Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 285495 cells, 49676.0 um2, 112 macros, 22,758 flops; setup in2reg 436.7, reg2reg 728.4, reg2out 602.9; hold WC 30.0, BC 7.7 | `synth-slice` |
+| Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 5 cells, 0.9 um2; setup reg2reg 1631.6, worst path to or from a unit 714.9; hold WC 46.3, BC 30.8 | `synth-top` |
 | Flat netlist of the small build | - | 1,007,999 cells | `netlist-synth` |
 | Cell models of the netlist | - | 46 cell types agree with the stock ASAP7 models on random inputs | `netlist-cells` |
 | Top-level test on the netlist | one top-level test passes | `regs_domains` passed | `netlist-test` |
@@ -247,7 +247,7 @@ listed below, each with its reason.
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused.
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`) and 5.5 ps (`pnr-axi`).
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
-- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 256.3 ps) are timed before placement only.
+- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
 - The regs, walker pool, L1 and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks had the machine; `synth-<unit>` rows are from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
@@ -256,11 +256,11 @@ listed below, each with its reason.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because the slices3 build was folded into odd to save one top-level build, so two slices run only in the crossbar, ring and register unit benches.
 - The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
-- Top-level tests run one seed each in CI, and the other seeds of `make top-seeds` (all 129 listed runs passed on seed 6001) were last run before the slice was split into its core and banks.
+- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 listed runs on four further seeds (7001 to 7004) outside CI.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
 - When an issuer fences again, every request still watching its retired descriptor is dropped, covered or not, because that is the specified storage rule, which causes extra walks under heavy fencing.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
-- One L1 synthesizes to 71,116 cells (`synth-l1`), mostly its 48 entries with their compares, and each L1 holds its own copy of the 16 fence descriptors of its ring node (1,748 flops), which the two L1s of a core could share.
+- One L1 synthesizes to 70,742 cells (`synth-l1`), mostly its 48 entries with their compares, and each L1 holds its own copy of the 16 fence descriptors of its ring node (1,748 flops), which the two L1s of a core could share.
 - The slice's macros have `wmask_in` tied high, because one mask bit would reach 57 to 162 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns (about 2,200 um2).
 - Every slice done takes one more cycle (address 3 or 4 cycles, ASID 129 or 130), because the duplicate tags are read in the cycle after the read slot is chosen.
 - Every walk access takes one more cycle, because the memory port registers R and B, and a stalled AW or W holds back later writes, because the AW and W of one write are presented together.
