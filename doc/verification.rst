@@ -719,32 +719,28 @@ check before the first edge can see it.
 Results
 -------
 
-The results are given in the following table. The machine was shared with
-layouts and other builds during these runs, so the times are upper figures.
-Memory is the peak resident size of the largest process, as GNU time reports
-it for ``netlist-test`` and around ``make netlist-xstart``, and as sampled from
-``/proc`` during the synthesis. The netlist checked was synthesized from an
-older RTL, whose L1 drain applies the hardware A/D enable of the drain cycle
-only to a final G-stage fault and which has neither the L1 entry-count
-parameter nor the context-table parameter of the slice. The present L1 also
-applies the enable to the waiters of a denied VS-stage A/D write. The three
-checks have not been run on a netlist of the present RTL.
+The results are given in the following table, from a netlist of the present
+RTL. The machine was shared with unit synthesis runs and a CI run during
+these checks, so the times are upper figures. Memory is the peak resident
+size of the largest process, as Yosys reports it for the synthesis and GNU
+time for ``netlist-test`` and around ``make netlist-xstart``. The time of the
+netlist rewrite was not measured.
 
 ==================  ==========  ==================================================  ===================
 Check               Result      Figures                                             Target
 ==================  ==========  ==================================================  ===================
-Synthesis           written     1,007,999 cells, 129,164 flops (8,840 with          ``netlist-synth``
-                                asynchronous reset), 112 macros, 138 min wall,
-                                4.1 GB peak
+Synthesis           written     1,007,696 cells, 129,984 flops (8,877 with          ``netlist-synth``
+                                asynchronous reset), 112 macros, 51 min wall,
+                                4.0 GB peak
 Cell models         passed      46 cell types, 183,997 of 184,000 outputs known     ``netlist-cells``
-                                and equal to the stock models, 17 s
-Top-level test      passed      ``regs_domains`` seed 239, 8,647 lookups accepted,  ``netlist-test``
-                                rewrite 30 s, Verilator 863 s (7.1 GB peak),
-                                691 MB of C++ compiled in 1,478 s with 2 jobs
-                                (3.3 GB largest process), run 32 s
+                                and equal to the stock models
+Top-level test      passed      ``regs_domains`` seed 239, 8,586 lookups accepted,  ``netlist-test``
+                                Verilator 525 s (7.2 GB peak), 695 MB of C++
+                                compiled in 1,023 s with 2 jobs (4.5 GB largest
+                                process), run 20 s
 Reset from X        passed      16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
-                                reset and 64 idle cycles, compile 183 s (10.2 GB
-                                peak), run 179 s
+                                reset and 64 idle cycles, compile 106 s (10.2 GB
+                                peak), run 86 s
 ==================  ==========  ==================================================  ===================
 
 The reset check was run by hand on copies of a netlist of the small build

@@ -1,5 +1,7 @@
 # Seedsnipe-TLB
 
+Release 1.0.
+
 Seedsnipe-TLB is a two-stage address-translation subsystem for a cluster of
 RV64 cores running under a hypervisor: RISC-V Sv39 and Sv48, and VS-stage
 Sv39/Sv48 over G-stage Sv39x4/Sv48x4. It has two single-cycle L1 TLBs per
@@ -179,7 +181,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Test-plan cover points | every point hit | 56 of 56 | `make coverage` |
 | Mutants | 30 rows, at most two waived | 39 of 39 killed, none waived (20 control, 19 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 740 touches (285 translated, 455 trapped) with no mismatch; 70 of 70 PTEs read back matched | `make spike` |
-| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 207 passed, 0 failed; `make ci` 856 s wall, 6,546 CPU s | `.ci/run` |
+| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine shared with a 2-job `netlist-test` build: 207 passed, 0 failed; `make ci` 1,005 s wall, 6,816 CPU s | `.ci/run` |
 | Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7061 cells, 1098.8 um2; setup in2reg 888.5, reg2reg 1773.5, reg2out 602.2; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9367 cells, 1475.8 um2; setup in2reg 553.0, reg2reg 1879.8, reg2out 535.8; hold WC 46.1, BC -2.8 | `synth-axi` |
@@ -188,9 +190,9 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 187458 cells, 28024.5 um2; setup in2reg 630.5, reg2reg 616.4, reg2out 591.2, in2out 391.7; hold WC 27.5, BC 31.3 | `synth-pool` |
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 285495 cells, 49676.0 um2, 112 macros, 22,758 flops; setup in2reg 436.7, reg2reg 728.4, reg2out 602.9; hold WC 30.0, BC 7.7 | `synth-slice` |
 | Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 5 cells, 0.9 um2; setup reg2reg 1631.6, worst path to or from a unit 714.9; hold WC 46.3, BC 30.8 | `synth-top` |
-| Flat netlist of the small build | - | 1,007,999 cells | `netlist-synth` |
+| Flat netlist of the small build | - | 1,007,696 cells, 129,984 flops, 112 macros; 51 min, 4.0 GB peak | `netlist-synth` |
 | Cell models of the netlist | - | 46 cell types agree with the stock ASAP7 models on random inputs | `netlist-cells` |
-| Top-level test on the netlist | one top-level test passes | `regs_domains` passed | `netlist-test` |
+| Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,586 lookups accepted) | `netlist-test` |
 | Netlist started from X | every control output known after reset | every control output known before the first clock edge, in reset and after it, with its specified reset value | `netlist-xstart` |
 
 Coverage merges the 12 unit tests it instruments and the 70 default-build
@@ -204,8 +206,7 @@ fakeregfile macros. Setup is timed before placement at the slow corner (WC)
 and hold at the slow and fast (BC) corners, with the unit port budgets of
 the interface specification. `synth-top` times every unit by the timing
 models of its own run and the crossbar by its mapped netlist. The netlist
-checks ran on the RTL before the L1 drain change, the L1 entry-count
-parameter and the bank's context-table parameter. The `make model` figures
+checks ran on a netlist of the present RTL. The `make model` figures
 are from its last run, and the message model does not describe the
 draining reads and held A/D writes of the memory port.
 
@@ -239,9 +240,10 @@ the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in
 
 ## 5. Known issues
 
-Release 1.0 is not declared, and the ID register reads version 0x0001. No
-failing test is listed in `dv/tests/known_failures.txt`. The open issues are
-listed below, each with its reason.
+This is release 1.0, and the ID register reads 0x53540100 (version 0x0100).
+No data corruption or hang is known, and no failing test is listed in
+`dv/tests/known_failures.txt`. The limits and misses that remain are listed
+below, each with its reason.
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused.
@@ -251,7 +253,7 @@ listed below, each with its reason.
 - The regs, walker pool, L1 and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks had the machine; `synth-<unit>` rows are from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
-- The netlist checks ran on the small build only and on the RTL before the L1 drain change, the L1 entry-count parameter and the bank's context-table parameter, and have not been repeated on the present RTL (its flat synthesis took 138 minutes and 4.1 GB on a shared machine).
+- The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate.
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because the slices3 build was folded into odd to save one top-level build, so two slices run only in the crossbar, ring and register unit benches.
