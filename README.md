@@ -233,7 +233,7 @@ the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in
 | ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
 | xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
 | pool | 3 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 40567 | 6292.1 | 89.6 | 53.5 | 437.8 | 4.8 | 0 | passed | `pnr-pool` |
-| l1 | 3 | one slice port, 12 entries | 35407 | 4963.3 | 71.8 | 70.3 | 328.2 | 11.3 | 0 | passed | `pnr-l1` |
+| l1 | 4 | one slice port, 12 entries | 34581 | 4896.6 | 93.7 | 68.5 | 318.0 | 11.3 | 0 | passed | `pnr-l1` |
 | bank | 4 | 4 KiB bank, 4 context-table entries, 24 macros | 48558 | 12481.8 | 14.4 | 77.6 | 320.4 | 6.7 | 0 | passed | `pnr-bank` |
 | bank2m | 2 | 2 MiB bank, full size, 16 macros | 19895 | 3817.0 | 165.2 | 78.7 | 313.9 | 9.3 | 0 | passed | `pnr-bank2m` |
 | slice | 3 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 45834 | 12324.6 | 7.4 | 54.8 | 133.8 | 8.5 | 0 | passed, re-timed against the bank shares moved after this run (`pnr-ports-slice`); its own sign-off against the earlier shares missed setup at WC by 102.6 ps on four bank-boundary ports | `pnr-slice`, `pnr-ports-slice` |
@@ -250,7 +250,7 @@ below, each with its reason.
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`) and 5.5 ps (`pnr-axi`).
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
-- The regs, walker pool, L1 and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks had the machine; `synth-<unit>` rows are from the present RTL.
+- The regs, walker pool and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks and the L1's new run had the machine; `synth-<unit>` rows are from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate.
@@ -258,7 +258,7 @@ below, each with its reason.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because the slices3 build was folded into odd to save one top-level build, so two slices run only in the crossbar, ring and register unit benches.
 - The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
-- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 listed runs on four further seeds (7001 to 7004) outside CI.
+- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 listed runs on four further seeds (7001 to 7004) outside CI, and all 548 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
 - When an issuer fences again, every request still watching its retired descriptor is dropped, covered or not, because that is the specified storage rule, which causes extra walks under heavy fencing.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
