@@ -18,15 +18,13 @@ are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
-Three of the layouts in this document were made from the RTL before its last
+Two of the layouts in this document were made from the RTL before its last
 changes, and were not run again. The register block's run predates the
 release version in the ``ID`` register (a constant of the read multiplexer).
-The walker pool's run predates the reserved fence kind's handling: it marks no
-walk, covers no walk-cache insert and is not recorded in the walk epoch, which
-adds compares of the 3-bit fence kind to the pool's ring arrival. The slice-core
-run predates the same epoch change in its ring node, a compare of the kind
-gating the arrival valid of ``sst_walk_epoch``. The L1 was laid out again
-(run 4) on the present RTL. The unit synthesis figures (``synth-<unit>``) are
+The slice-core run predates the reserved fence kind's exclusion from the walk
+epoch of its ring node, a compare of the 3-bit fence kind gating the arrival
+valid of ``sst_walk_epoch``. The L1 (run 4) and the walker pool (run 4) were
+laid out again on the present RTL. The unit synthesis figures (``synth-<unit>``) are
 from the present RTL.
 
 The settings shared by every unit are given below.
@@ -85,7 +83,7 @@ xbar    ``sst_xbar``            146,602    4 cores, 1 slice                     
 l1      ``sst_l1_tlb``          70,742     1 slice port, 12 entries (30,521 cells)      four slice ports, 48-entry compares with
                                                                                         their hit reductions and response select
 pool    ``sst_walker_pool``     187,458    1 slice, 2 walkers, walk caches of 8, 8      ready offer over four slices, compares
-                                           and 4 entries (39,632 cells)                 against full-size walk caches
+                                           and 4 entries (40,271 cells)                 against full-size walk caches
 bank    ``sst_l2_array``        124,309    4 KiB bank, 4 contexts instead of 32         flash select and tag compares at 5-bit tags
 bank2m  ``sst_l2_array``        17,914     2 MiB superpage bank, full size              none inside the bank
 slice   ``sst_l2_slice_core``   125,817    slice 0 core without its banks, 8            context match over 32 entries, MSHR match
@@ -300,7 +298,7 @@ ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``
 axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
 l1      40 % utilization  2 um         M4 and M5   109.1 x 109.1  44.5 %      ``pnr-l1``
-pool    40 % utilization  2 um         M4 and M5   126.1 x 126.1  42.3 %      ``pnr-pool``
+pool    40 % utilization  2 um         M4 and M5   126.7 x 126.7  42.2 %      ``pnr-pool``
 bank    40 % utilization  4 um         M4 and M5   182.1 x 182.1  41.3 %      ``pnr-bank``
 bank2m  40 % utilization  4 um         M4 and M5   103.7 x 103.7  41.8 %      ``pnr-bank2m``
 slice   40 % utilization  4 um         M4 and M5   177.4 x 177.4  43.0 %      ``pnr-slice``
@@ -394,8 +392,8 @@ The clock trees below were measured with ``report_clock_latency`` over every
 register clock pin on the routed result, or for the full-size ring (run 1) on
 its global-route result with the placement estimate. The early and late
 columns give the reference flop's arrival for hold and for setup checks, and
-every figure is in ps. The L1 row is from run 3, because the clock tree
-of run 4 was not measured.
+every figure is in ps. The L1 and pool rows are from run 3, because the
+clock trees of their fourth runs were not measured.
 
 ====  ===  ======  ======  =======  ========  =======  ======  ======  =======  ========  =======  ============
 Unit  Run  WC min  WC max  WC skew  WC early  WC late  BC min  BC max  BC skew  BC early  BC late  Target
@@ -461,8 +459,8 @@ xbar    6    WC      20,554  1,933.5     49.9    0.0        98.5   0.0       1,4
 xbar    6    BC      20,554  1,933.5     363.1   0.0        6.1    0.0       1,586.6   24.5     2,168 s    13.6 GB      ``pnr-xbar``
 l1      4    WC      34,581  4,896.6     93.7    0.0        68.5   0.0       1,106.9   88.8     1,526 s    12.2 GB      ``pnr-l1``
 l1      4    BC      34,581  4,896.6     318.0   0.0        11.3   0.0       1,430.0   15.3     1,526 s    12.2 GB      ``pnr-l1``
-pool    3    WC      40,567  6,292.1     89.6    0.0        53.5   0.0       1,223.2   93.4     5,419 s    14.6 GB      ``pnr-pool``
-pool    3    BC      40,567  6,292.1     437.8   0.0        4.8    0.0       1,478.5   22.3     5,419 s    14.6 GB      ``pnr-pool``
+pool    4    WC      40,996  6,326.5     123.1   0.0        51.1   0.0       1,276.1   78.8     2,290 s    15.7 GB      ``pnr-pool``
+pool    4    BC      40,996  6,326.5     448.8   0.0        2.6    0.0       1,482.9   19.5     2,290 s    15.7 GB      ``pnr-pool``
 bank    4    WC      48,558  12,481.8    14.4    0.0        77.6   0.0       1,012.6   80.1     3,911 s    18.7 GB      ``pnr-bank``
 bank    4    BC      48,558  12,481.8    320.4   0.0        6.7    0.0       1,319.7   14.3     3,911 s    18.7 GB      ``pnr-bank``
 bank2m  2    WC      19,895  3,817.0     165.2   0.0        78.7   0.0       1,295.5   99.8     1,113 s    8.5 GB       ``pnr-bank2m``
@@ -480,8 +478,8 @@ TNS) on 208 endpoints, every one on a path that crosses a bank boundary
 Flow time is the sum of the flow's step times on a shared machine, with two
 to six threads.
 The register block run resumed from the placement of the run before, and its
-flow time counts that run's steps up to placement. The L1's run 4 was a full
-run on an otherwise idle machine with eight threads.
+flow time counts that run's steps up to placement. The L1's and the pool's
+run 4 were full runs on an otherwise idle machine with eight threads.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on

@@ -232,7 +232,7 @@ the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in
 | axi | 3 | full | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
 | ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
 | xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
-| pool | 3 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 40567 | 6292.1 | 89.6 | 53.5 | 437.8 | 4.8 | 0 | passed | `pnr-pool` |
+| pool | 4 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 40996 | 6326.5 | 123.1 | 51.1 | 448.8 | 2.6 | 0 | passed | `pnr-pool` |
 | l1 | 4 | one slice port, 12 entries | 34581 | 4896.6 | 93.7 | 68.5 | 318.0 | 11.3 | 0 | passed | `pnr-l1` |
 | bank | 4 | 4 KiB bank, 4 context-table entries, 24 macros | 48558 | 12481.8 | 14.4 | 77.6 | 320.4 | 6.7 | 0 | passed | `pnr-bank` |
 | bank2m | 2 | 2 MiB bank, full size, 16 macros | 19895 | 3817.0 | 165.2 | 78.7 | 313.9 | 9.3 | 0 | passed | `pnr-bank2m` |
@@ -250,7 +250,7 @@ below, each with its reason.
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`) and 5.5 ps (`pnr-axi`).
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
-- The regs, walker pool and slice-core layouts were made before the last changes to their RTL (the ID register's release version, and the reserved fence kind's handling in the pool and in the walk epoch of every ring node, compares of the 3-bit fence kind) and were not run again, because the netlist checks and the L1's new run had the machine; `synth-<unit>` rows are from the present RTL.
+- The regs and slice-core layouts were made before the last changes to their RTL (the ID register's release version; the reserved fence kind kept out of the slice's walk epoch by a compare of the 3-bit fence kind) and were not run again, because the netlist checks and the new L1 and pool runs had the machine; `synth-<unit>` rows are from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate.
