@@ -18,14 +18,12 @@ are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
-Two of the layouts in this document were made from the RTL before its last
-changes, and were not run again. The register block's run predates the
-release version in the ``ID`` register (a constant of the read multiplexer).
-The slice-core run predates the reserved fence kind's exclusion from the walk
+One of the layouts in this document was made from the RTL before its last
+changes, and was not run again. The slice-core run predates the reserved fence kind's exclusion from the walk
 epoch of its ring node, a compare of the 3-bit fence kind gating the arrival
-valid of ``sst_walk_epoch``. The L1 (run 4) and the walker pool (run 4) were
-laid out again on the present RTL. The unit synthesis figures (``synth-<unit>``) are
-from the present RTL.
+valid of ``sst_walk_epoch``. The register block (run 3), the L1 (run 4) and
+the walker pool (run 4) were laid out again on the present RTL. The unit
+synthesis figures (``synth-<unit>``) are from the present RTL.
 
 The settings shared by every unit are given below.
 
@@ -293,7 +291,7 @@ section 7.
 ======  ================  ===========  ==========  =============  ==========  ==============
 Unit    Floorplan         Core margin  Pin layers  Die (um)       Core util.  Target
 ======  ================  ===========  ==========  =============  ==========  ==============
-regs    40 % utilization  2 um         M4 and M5   58.0 x 58.0    45.0 %      ``pnr-regs``
+regs    40 % utilization  2 um         M4 and M5   57.9 x 57.9    45.1 %      ``pnr-regs``
 ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``pnr-ring``
 axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
@@ -449,8 +447,8 @@ no router violation.
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
 Unit    Run  Corner  Cells   Area (um2)  Setup   Setup TNS  Hold   Hold TNS  Recovery  Removal  Flow time  Peak memory  Target
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
-regs    2    WC      9,359   1,304.4     409.9   0.0        61.4   0.0       1,181.3   67.4     2,730 s    3.7 GB       ``pnr-regs``
-regs    2    BC      9,359   1,304.4     554.0   0.0        5.1    0.0       1,459.0   15.3     2,730 s    3.7 GB       ``pnr-regs``
+regs    3    WC      9,386   1,304.1     416.7   0.0        55.4   0.0       1,252.9   63.7     471 s      6.3 GB       ``pnr-regs``
+regs    3    BC      9,386   1,304.1     558.1   0.0        6.0    0.0       1,480.6   8.9      471 s      6.3 GB       ``pnr-regs``
 ring    2    WC      6,668   837.5       423.2   0.0        65.3   0.0       1,199.7   94.6     3,673 s    3.1 GB       ``pnr-ring``
 ring    2    BC      6,668   837.5       564.7   0.0        2.3    0.0       1,439.4   19.9     3,673 s    3.1 GB       ``pnr-ring``
 axi     3    WC      12,371  1,769.6     329.1   0.0        59.0   0.0       1,420.8   82.1     6,944 s    4.3 GB       ``pnr-axi``
@@ -477,13 +475,12 @@ TNS) on 208 endpoints, every one on a path that crosses a bank boundary
 (``hit_entry``, ``hit_covered``, ``inval_clear_hits`` and ``fill_cancel``).
 Flow time is the sum of the flow's step times on a shared machine, with two
 to six threads.
-The register block run resumed from the placement of the run before, and its
-flow time counts that run's steps up to placement. The L1's and the pool's
-run 4 were full runs on an otherwise idle machine with eight threads.
+The register block's run 3 and the L1's and the pool's run 4 were full runs
+on an otherwise idle machine with eight threads.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on
-``s_apb_pslverr`` (``pnr-regs``) and by 5.5 ps at BC and 152.1 ps at WC on
+``s_apb_pslverr`` (``pnr-regs``, run 2; not measured on run 3) and by 5.5 ps at BC and 152.1 ps at WC on
 ``m_axi_awaddr`` (``pnr-axi``), from ``report_checks`` run by hand.
 
 Misses

@@ -228,7 +228,7 @@ the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in
 
 | Unit | Run | Size | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
-| regs | 2 | full | 9359 | 1304.4 | 409.9 | 61.4 | 554.0 | 5.1 | 0 | passed | `pnr-regs` |
+| regs | 3 | full | 9386 | 1304.1 | 416.7 | 55.4 | 558.1 | 6.0 | 0 | passed | `pnr-regs` |
 | axi | 3 | full | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
 | ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
 | xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
@@ -247,10 +247,10 @@ below, each with its reason.
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused.
-- Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`) and 5.5 ps (`pnr-axi`).
+- Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 3) and 5.5 ps (`pnr-axi`).
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
-- The regs and slice-core layouts were made before the last changes to their RTL (the ID register's release version; the reserved fence kind kept out of the slice's walk epoch by a compare of the 3-bit fence kind) and were not run again, because the netlist checks and the new L1 and pool runs had the machine; `synth-<unit>` rows are from the present RTL.
+- The slice-core layout was made before the last change to its RTL (the reserved fence kind kept out of its walk epoch by a compare of the 3-bit fence kind) and was not run again, because its run takes over two hours and about 18 GB; `synth-slice` is from the present RTL.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate.
