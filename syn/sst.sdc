@@ -113,8 +113,9 @@ port_delays in  pool_axi_mark     0.65 0.015
 # core's capture flops get the rest. The hit entry, hit covered, clear hits
 # and fill cancel shares moved 5 % towards the bank, because the routed slice
 # core missed them by up to 102.6 ps and the bank's compare and select were
-# shortened. Minimum delays are those between units, except that the fill way
-# keeps the 1 % hold of the bank runs.
+# shortened. Input minimum delays are those between units. An output holds
+# until the slice core's own minimum for it has passed (1.5 %, and 1 % for the
+# fill way), so both sides of the boundary cover the skew allowance.
 port_delays in  enable            0.35 0.015
 port_delays in  request_valid     0.80 0.015
 port_delays in  read_*            0.15 0.015
@@ -130,13 +131,13 @@ port_delays in  scan_row          0.15 0.015
 port_delays in  inval_clear_*     0.10 0.015
 port_delays in  inval_clear_hits  0.45 0.015
 port_delays in  flash_*           0.10 0.015
-port_delays out hit               0.35 0.00
-port_delays out hit_dirty         0.35 0.00
-port_delays out hit_covered       0.30 0.00
-port_delays out hit_entry         0.20 0.00
-port_delays out hit_way           0.10 0.00
+port_delays out hit               0.35 0.015
+port_delays out hit_dirty         0.35 0.015
+port_delays out hit_covered       0.30 0.015
+port_delays out hit_entry         0.20 0.015
+port_delays out hit_way           0.10 0.015
 port_delays out fill_way_used     0.10 0.01
-port_delays out scan_*            0.30 0.00
+port_delays out scan_*            0.30 0.015
 
 # -----------------------------------------------------------------------------
 # Bank ports of the slice core
@@ -145,9 +146,8 @@ port_delays out scan_*            0.30 0.00
 # ports carries the rest of the period left by the bank port budget above. A
 # core output must reach the bank by that input's share, and a core input
 # arrives when the bank's output share is left. Core outputs hold for the
-# banks' 1.5 % input minimum. A bank output changes no earlier than the
-# clock-to-q of a core or bank flop (1.5 %), except the fill way, which the
-# bank runs let change 1 % after the edge. These ports take no skew
+# banks' 1.5 % input minimum, and core inputs take the 1.5 % (1 % for the fill
+# way) that every bank run holds its outputs for. These ports take no skew
 # allowance, because the bank's own run widened each of its port delays by
 # it, and one allowance covers the skew between the flops at the two ends of
 # a path that crosses the boundary.
