@@ -14,3 +14,7 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
 # undriven, multiply driven and combinational loops
 yosys check -assert
+
+# The interrupt goes to a synchronizing controller, so it must leave a flop
+yosys opt_clean
+yosys select -assert-count 1 sst_top/w:fault_irq %ci2 t:*dff %i

@@ -421,25 +421,34 @@ module sst_regs
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
-  // A new event wins over a write-one-to-clear in the same cycle.
+  // A new event wins over a write-one-to-clear in the same cycle. The
+  // interrupt flop takes the next status and enables, so the level follows
+  // the registers without delay and never glitches when both change at one
+  // edge.
   logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_status_d;
+  logic [IRQ_W-1:0] irq_enable_d;
+  logic             fault_irq_q;
 
   assign irq_event[IRQ_RECORD]   = log_pushed;
   assign irq_event[IRQ_OVERFLOW] = log_dropped;
+
+  assign irq_status_d = (irq_status_q & ~(irq_status_write ? write_bits[IRQ_W-1:0] : '0)) | irq_event;
+  assign irq_enable_d = irq_enable_write ? (write_bits[IRQ_W-1:0] | (irq_enable_q & ~byte_mask[IRQ_W-1:0]))
+                                         : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      fault_irq_q  <= 1'b0;
     end else begin
-      if (irq_status_write || (irq_event != '0)) begin
-        irq_status_q <= (irq_status_q & ~(irq_status_write ? write_bits[IRQ_W-1:0] : '0)) | irq_event;
-      end
-      if (irq_enable_write)
-        irq_enable_q <= write_bits[IRQ_W-1:0] | (irq_enable_q & ~byte_mask[IRQ_W-1:0]);
+      if (irq_status_write || (irq_event != '0)) irq_status_q <= irq_status_d;
+      if (irq_enable_write) irq_enable_q <= irq_enable_d;
+      fault_irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
 
-  assign fault_irq = |(irq_status_q & irq_enable_q);
+  assign fault_irq = fault_irq_q;
 
 endmodule
