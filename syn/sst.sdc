@@ -67,6 +67,7 @@ port_delays in  pool_*     0.30 0.015
 port_delays in  axi_*      0.30 0.015
 port_delays in  xbar_*     0.30 0.015
 port_delays in  l1_*       0.30 0.015
+port_delays in  table_*    0.30 0.015
 port_delays out regs_*     0.70 0.00
 port_delays out ring_*     0.70 0.00
 port_delays out *_ring_*   0.70 0.00
@@ -90,6 +91,13 @@ port_delays out xbar_l1_req_ready 0.25 0.00
 # L1 35 % each.
 port_delays in  xbar_l1_land*     0.65 0.015
 port_delays out xbar_l1_land*     0.35 0.00
+
+# The fence table of an L1 pair sits in the top. Its active bits and
+# descriptors leave its flops, but its arrival and overwrite bits are decoded
+# from the ring message in the cycle the message reaches the pair. The ring
+# gets 30 %, the decode in the top 10 % and the L1 60 %.
+port_delays in  table_l1_desc_arrive    0.40 0.015
+port_delays in  table_l1_desc_overwrite 0.40 0.015
 
 # A message leaves a ring flop, the walker pool marks the walks it covers,
 # and the memory port keeps a marked walk's write off the bus in the same
