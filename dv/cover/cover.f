@@ -8,3 +8,4 @@ dv/cover/sst_walk_cache_cover.sv
 dv/cover/sst_walk_step_cover.sv
 dv/cover/sst_walker_pool_cover.sv
 dv/cover/sst_xbar_cover.sv
+dv/cover/sst_walk_watch_cover.sv

@@ -59,6 +59,7 @@ module sst_l1_miss_drain
     input  sst_fence_t     [MAX_CORES-1:0] desc_fence,
     input  logic           [MAX_CORES-1:0] desc_arrive,
     input  logic           [MAX_CORES-1:0] desc_overwrite,
+    input  sst_fence_t                     desc_evict_fence,
     input  logic           [  L1_MISS-1:0] holder_send,
     output logic           [  L1_MISS-1:0] holder_wait
 );
@@ -260,6 +261,12 @@ module sst_l1_miss_drain
 
   assign drain_cover_arriving = ring_msg_valid && sst_fence_covers(ring_msg.fence, drain_key);
 
+  sst_cover_key_t [L1_MISS-1:0] holder_key;
+
+  for (genvar entry = 0; entry < L1_MISS; entry++) begin : g_holder_key
+    assign holder_key[entry] = sst_request_key(entry_ctx[entry], entry_vpn[entry]);
+  end
+
   sst_walk_watch #(
       .N_HOLDERS(L1_MISS)
   ) u_walk_watch (
@@ -268,8 +275,10 @@ module sst_l1_miss_drain
       .desc_active         (desc_active),
       .desc_arrive         (desc_arrive),
       .desc_overwrite      (desc_overwrite),
+      .desc_evict_fence    (desc_evict_fence),
       .retire              (ring_retire),
       .holder_send         (holder_send),
+      .holder_key          (holder_key),
       .check_valid         (drain_valid),
       .check_holder        (drain_index),
       .check_cover         (drain_cover),

@@ -63,7 +63,8 @@ module sst_l1_miss_queue
     input logic           [MAX_CORES-1:0] desc_active,
     input sst_fence_t     [MAX_CORES-1:0] desc_fence,
     input logic           [MAX_CORES-1:0] desc_arrive,
-    input logic           [MAX_CORES-1:0] desc_overwrite
+    input logic           [MAX_CORES-1:0] desc_overwrite,
+    input sst_fence_t                     desc_evict_fence
 );
 
   typedef enum logic [2:0] {
@@ -295,6 +296,7 @@ module sst_l1_miss_queue
       .desc_fence            (desc_fence),
       .desc_arrive           (desc_arrive),
       .desc_overwrite        (desc_overwrite),
+      .desc_evict_fence      (desc_evict_fence),
       .holder_send           (holder_send),
       .holder_wait           (holder_wait)
   );

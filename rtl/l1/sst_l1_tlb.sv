@@ -43,7 +43,8 @@ module sst_l1_tlb
     input logic       [MAX_CORES-1:0] table_l1_desc_active,
     input sst_fence_t [MAX_CORES-1:0] table_l1_desc_fence,
     input logic       [MAX_CORES-1:0] table_l1_desc_arrive,
-    input logic       [MAX_CORES-1:0] table_l1_desc_overwrite
+    input logic       [MAX_CORES-1:0] table_l1_desc_overwrite,
+    input sst_fence_t                 table_l1_desc_evict
 );
 
   localparam int unsigned L1_INDEX_W = $clog2(N_ENTRIES);
@@ -294,7 +295,8 @@ module sst_l1_tlb
       .desc_active       (table_l1_desc_active),
       .desc_fence        (table_l1_desc_fence),
       .desc_arrive       (table_l1_desc_arrive),
-      .desc_overwrite    (table_l1_desc_overwrite)
+      .desc_overwrite    (table_l1_desc_overwrite),
+      .desc_evict_fence  (table_l1_desc_evict)
   );
 
 endmodule

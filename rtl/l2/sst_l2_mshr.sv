@@ -48,6 +48,7 @@ module sst_l2_mshr
 
     // epoch checking: sends, the result check and the re-send hold
     output logic           [       MSHRS-1:0] walk_sent,
+    output sst_cover_key_t [       MSHRS-1:0] holder_key,
     output logic                              check_valid,
     output logic           [MSHR_INDEX_W-1:0] check_mshr,
     output logic                              check_marked,
@@ -248,6 +249,10 @@ module sst_l2_mshr
   end
 
   assign walk_id = slice_pool_walk.mshr[MSHR_INDEX_W-1:0];
+
+  for (genvar id = 0; id < MSHRS; id++) begin : g_holder_key
+    assign holder_key[id] = sst_request_key(ctx_q[id], vpn_q[id]);
+  end
 
   always_comb begin
     walk_sent = '0;

@@ -95,6 +95,7 @@ module sst_l2_slice_core
   logic           [     ISSUERS-1:0] desc_active;
   sst_fence_t     [     ISSUERS-1:0] desc_fence;
   logic           [       MSHRS-1:0] walk_sent;
+  sst_cover_key_t [       MSHRS-1:0] holder_key;
   logic                              check_valid;
   logic           [MSHR_INDEX_W-1:0] check_mshr;
   logic                              check_marked;
@@ -130,19 +131,21 @@ module sst_l2_slice_core
     epoch_cover[ISSUERS-1:0] = check_cover;
   end
 
-  logic [MAX_CORES-1:0] desc_arrive;
-  logic [MAX_CORES-1:0] desc_overwrite;
+  logic       [MAX_CORES-1:0] desc_arrive;
+  logic       [MAX_CORES-1:0] desc_overwrite;
+  sst_fence_t                 desc_evict_fence;
 
   sst_fence_table u_fence_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .arrive_valid  (ring_slice_msg_valid && issuer_served),
-      .arrive_msg    (ring_slice_msg),
-      .retire        (ring_retire),
-      .desc_active   (epoch_active),
-      .desc_fence    (epoch_fence),
-      .desc_arrive   (desc_arrive),
-      .desc_overwrite(desc_overwrite)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arrive_valid    (ring_slice_msg_valid && issuer_served),
+      .arrive_msg      (ring_slice_msg),
+      .retire          (ring_retire),
+      .desc_active     (epoch_active),
+      .desc_fence      (epoch_fence),
+      .desc_arrive     (desc_arrive),
+      .desc_overwrite  (desc_overwrite),
+      .desc_evict_fence(desc_evict_fence)
   );
 
   sst_walk_watch #(
@@ -153,8 +156,10 @@ module sst_l2_slice_core
       .desc_active         (epoch_active),
       .desc_arrive         (desc_arrive),
       .desc_overwrite      (desc_overwrite),
+      .desc_evict_fence    (desc_evict_fence),
       .retire              (ring_retire),
       .holder_send         (walk_sent),
+      .holder_key          (holder_key),
       .check_valid         (check_valid),
       .check_holder        (check_mshr),
       .check_cover         (epoch_cover),
@@ -434,6 +439,7 @@ module sst_l2_slice_core
       .pool_slice_rsp_valid (pool_slice_rsp_valid),
       .pool_slice_rsp       (pool_slice_rsp),
       .walk_sent            (walk_sent),
+      .holder_key           (holder_key),
       .check_valid          (check_valid),
       .check_mshr           (check_mshr),
       .check_marked         (check_marked),

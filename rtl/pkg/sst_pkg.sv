@@ -490,6 +490,24 @@ package sst_pkg;
     endcase
   endfunction
 
+  // Key of a request whose result is not yet known. It is non-global and
+  // takes the widest first-stage leaf its modes allow, so every fence that
+  // covers a leaf the request can return covers it too.
+  function automatic sst_cover_key_t sst_request_key(sst_ctx_t ctx, logic [VPN_W-1:0] vpn);
+    sst_cover_key_t key;
+    logic           narrow;
+    narrow        = (ctx.s1_mode == MODE_SV39)
+                 || (ctx.virt && ctx.s1_mode == MODE_BARE && ctx.g_mode == MODE_SV39);
+    key.virt      = ctx.virt;
+    key.vmid      = ctx.vmid;
+    key.asid      = ctx.asid;
+    key.is_global = 1'b0;
+    key.vpn       = vpn;
+    key.s1_level  = narrow ? LEVEL_1G : LEVEL_512G;
+    key.s1_napot  = 1'b0;
+    return key;
+  endfunction
+
   // The reserved kind (encoding 7) fences nothing, so no walk epoch records it.
   function automatic logic sst_fence_reserved(sst_fence_t fence);
     return !(fence.kind inside {FENCE_VS_VA_ASID, FENCE_VS_ASID, FENCE_VS_VA, FENCE_VS_ALL, FENCE_G_GPA,

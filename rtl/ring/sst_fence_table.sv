@@ -22,7 +22,10 @@ module sst_fence_table
 
     // recorded arrival, and the part of it that replaces a written entry
     output logic [MAX_CORES-1:0] desc_arrive,
-    output logic [MAX_CORES-1:0] desc_overwrite
+    output logic [MAX_CORES-1:0] desc_overwrite,
+
+    // entry replaced in the previous cycle
+    output sst_fence_t desc_evict_fence
 );
 
   // An issuer has one shootdown in flight, so its entry is reused only after
@@ -30,9 +33,8 @@ module sst_fence_table
   logic [MAX_CORES-1:0] desc_active_q;
   logic [MAX_CORES-1:0] desc_written_q;
 
-  // A reserved-kind message is not recorded. Recorded, it would take its
-  // issuer's descriptor, and a watched descriptor that is overwritten drops
-  // the request whatever either message covers.
+  // A reserved-kind message fences nothing and is not recorded, so it never
+  // takes its issuer's descriptor.
   logic arrive_recorded;
 
   assign arrive_recorded = arrive_valid && !sst_fence_reserved(arrive_msg.fence);
@@ -55,6 +57,15 @@ module sst_fence_table
     end
   end
 
-  assign desc_active = desc_active_q;
+  // Only one message reaches the node per cycle, so a single register keeps
+  // the replaced entry.
+  sst_fence_t evict_fence_q;
+
+  always_ff @(posedge clk) begin
+    if (|desc_overwrite) evict_fence_q <= desc_fence[arrive_msg.issuer];
+  end
+
+  assign desc_active      = desc_active_q;
+  assign desc_evict_fence = evict_fence_q;
 
 endmodule

@@ -12,13 +12,15 @@ module sst_walk_watch
     input logic rst_n,
 
     // descriptor table of the node
-    input logic [MAX_CORES-1:0] desc_active,
-    input logic [MAX_CORES-1:0] desc_arrive,
-    input logic [MAX_CORES-1:0] desc_overwrite,
-    input logic [MAX_CORES-1:0] retire,
+    input logic       [MAX_CORES-1:0] desc_active,
+    input logic       [MAX_CORES-1:0] desc_arrive,
+    input logic       [MAX_CORES-1:0] desc_overwrite,
+    input sst_fence_t                 desc_evict_fence,
+    input logic       [MAX_CORES-1:0] retire,
 
-    // requests leaving the holders
-    input logic [N_HOLDERS-1:0] holder_send,
+    // requests leaving the holders, and what each request is known to be
+    input logic           [N_HOLDERS-1:0] holder_send,
+    input sst_cover_key_t [N_HOLDERS-1:0] holder_key,
 
     // result check; the holder tests coverage against the table itself
     input  logic                 check_valid,
@@ -31,18 +33,31 @@ module sst_walk_watch
     output logic [N_HOLDERS-1:0] holder_wait
 );
 
-  // watch: descriptors active at the send or arrived since. lost: a watched
-  // descriptor was overwritten, so the request counts as covered.
+  // watch: descriptors active at the send or arrived since. evicted: a
+  // watched descriptor was overwritten in the previous cycle. lost: an
+  // overwritten watched descriptor may cover the request.
   logic [N_HOLDERS-1:0][MAX_CORES-1:0] watch_q;
+  logic [N_HOLDERS-1:0]                evicted_q;
   logic [N_HOLDERS-1:0]                lost_q;
   logic [N_HOLDERS-1:0][MAX_CORES-1:0] wait_q;
+  logic [N_HOLDERS-1:0]                watched_overwrite;
+  logic [N_HOLDERS-1:0]                evict_cover;
   logic [MAX_CORES-1:0]                check_watch;
   logic [MAX_CORES-1:0]                check_hits;
   logic [MAX_CORES-1:0]                check_waits;
 
+  // The result is not known when the descriptor goes, so the replaced one is
+  // tested against the request key, which is at least as wide.
+  for (genvar holder = 0; holder < N_HOLDERS; holder++) begin : g_evict
+    assign watched_overwrite[holder] = |(watch_q[holder] & desc_overwrite);
+    assign evict_cover[holder] = evicted_q[holder] && sst_fence_covers(
+        desc_evict_fence, holder_key[holder]
+    );
+  end
+
   assign check_watch = watch_q[check_holder];
   assign check_hits  = (check_watch & check_cover) | (check_cover_arriving ? desc_arrive : '0);
-  assign check_drop  = check_valid && (lost_q[check_holder] || (|check_hits));
+  assign check_drop  = check_valid && (lost_q[check_holder] || evict_cover[check_holder] || (|check_hits));
 
   // A watched descriptor that has retired can be overwritten in the check
   // cycle, so the wait set takes the active watched covers and the arriving
@@ -63,7 +78,7 @@ module sst_walk_watch
           wait_q[holder]  <= '0;
         end else begin
           watch_q[holder] <= watch_q[holder] | desc_arrive;
-          if (|(watch_q[holder] & desc_overwrite)) lost_q[holder] <= 1'b1;
+          if (evict_cover[holder]) lost_q[holder] <= 1'b1;
           if (check_drop && check_holder == HOLDER_W'(holder)) begin
             wait_q[holder] <= check_waits;
           end else begin
@@ -72,6 +87,13 @@ module sst_walk_watch
         end
       end
     end
+  end
+
+  // A send in the overwrite cycle starts a request that never watched the
+  // replaced descriptor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evicted_q <= '0;
+    else evicted_q <= watched_overwrite & ~holder_send;
   end
 
   for (genvar holder = 0; holder < N_HOLDERS; holder++) begin : g_wait

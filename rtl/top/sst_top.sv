@@ -211,18 +211,20 @@ module sst_top
   sst_fence_t [N_CORES-1:0][MAX_CORES-1:0] table_l1_desc_fence;
   logic       [N_CORES-1:0][MAX_CORES-1:0] table_l1_desc_arrive;
   logic       [N_CORES-1:0][MAX_CORES-1:0] table_l1_desc_overwrite;
+  sst_fence_t [N_CORES-1:0]                table_l1_desc_evict;
 
   for (genvar core = 0; core < N_CORES; core++) begin : g_fence_table
     sst_fence_table u_fence_table (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .arrive_valid   (ring_l1_msg_valid[core]),
-      .arrive_msg     (ring_l1_msg[core]),
-      .retire         (ring_retire),
-      .desc_active    (table_l1_desc_active[core]),
-      .desc_fence     (table_l1_desc_fence[core]),
-      .desc_arrive    (table_l1_desc_arrive[core]),
-      .desc_overwrite (table_l1_desc_overwrite[core])
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .arrive_valid     (ring_l1_msg_valid[core]),
+      .arrive_msg       (ring_l1_msg[core]),
+      .retire           (ring_retire),
+      .desc_active      (table_l1_desc_active[core]),
+      .desc_fence       (table_l1_desc_fence[core]),
+      .desc_arrive      (table_l1_desc_arrive[core]),
+      .desc_overwrite   (table_l1_desc_overwrite[core]),
+      .desc_evict_fence (table_l1_desc_evict[core])
     );
   end
 
@@ -252,7 +254,8 @@ module sst_top
       .table_l1_desc_active    (table_l1_desc_active[l1/2]),
       .table_l1_desc_fence     (table_l1_desc_fence[l1/2]),
       .table_l1_desc_arrive    (table_l1_desc_arrive[l1/2]),
-      .table_l1_desc_overwrite (table_l1_desc_overwrite[l1/2])
+      .table_l1_desc_overwrite (table_l1_desc_overwrite[l1/2]),
+      .table_l1_desc_evict     (table_l1_desc_evict[l1/2])
     );
   end
 

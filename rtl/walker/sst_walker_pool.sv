@@ -479,19 +479,28 @@ module sst_walker_pool
       ring_pool_msg.fence, insert.cache, insert.ctx, insert.is_global
   );
 
-  logic [MAX_CORES-1:0] desc_arrive;
-  logic [MAX_CORES-1:0] desc_overwrite;
+  logic           [MAX_CORES-1:0] desc_arrive;
+  logic           [MAX_CORES-1:0] desc_overwrite;
+  sst_fence_t                     desc_evict_fence;
+  sst_cover_key_t [N_WALKERS-1:0] ctx_request_key;
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_request_key
+    assign ctx_request_key[walker] = sst_request_key(
+        ctx_walk[walker].req.ctx, ctx_walk[walker].req.vpn
+    );
+  end
 
   sst_fence_table u_fence_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .arrive_valid  (ring_pool_msg_valid),
-      .arrive_msg    (ring_pool_msg),
-      .retire        (ring_retire),
-      .desc_active   (desc_active),
-      .desc_fence    (desc_fence),
-      .desc_arrive   (desc_arrive),
-      .desc_overwrite(desc_overwrite)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arrive_valid    (ring_pool_msg_valid),
+      .arrive_msg      (ring_pool_msg),
+      .retire          (ring_retire),
+      .desc_active     (desc_active),
+      .desc_fence      (desc_fence),
+      .desc_arrive     (desc_arrive),
+      .desc_overwrite  (desc_overwrite),
+      .desc_evict_fence(desc_evict_fence)
   );
 
   sst_walk_watch #(
@@ -502,8 +511,10 @@ module sst_walker_pool
       .desc_active         (desc_active),
       .desc_arrive         (desc_arrive),
       .desc_overwrite      (desc_overwrite),
+      .desc_evict_fence    (desc_evict_fence),
       .retire              (ring_retire),
       .holder_send         (ctx_read_sent),
+      .holder_key          (ctx_request_key),
       .check_valid         (insert_valid),
       .check_holder        (wb_walker),
       .check_cover         (insert_cover),

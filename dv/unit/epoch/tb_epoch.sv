@@ -30,6 +30,8 @@ module tb_epoch
   sst_fence_t     [MAX_CORES-1:0]                 desc_fence;
   logic           [MAX_CORES-1:0]                 desc_arrive;
   logic           [MAX_CORES-1:0]                 desc_overwrite;
+  sst_fence_t                                     desc_evict_fence;
+  sst_cover_key_t [   N_SETS-1:0][N_HOLDERS-1:0]  holder_key;
   logic           [   N_SETS-1:0][N_HOLDERS-1:0]  holder_send;
   logic           [   N_SETS-1:0]                 check_valid;
   logic           [   N_SETS-1:0][ HOLDER_W-1:0]  check_holder;
@@ -39,15 +41,16 @@ module tb_epoch
   logic           [   N_SETS-1:0][N_HOLDERS-1:0]  holder_wait;
 
   sst_fence_table u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .arrive_valid  (arrive_valid),
-      .arrive_msg    (arrive_msg),
-      .retire        (retire),
-      .desc_active   (desc_active),
-      .desc_fence    (desc_fence),
-      .desc_arrive   (desc_arrive),
-      .desc_overwrite(desc_overwrite)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arrive_valid    (arrive_valid),
+      .arrive_msg      (arrive_msg),
+      .retire          (retire),
+      .desc_active     (desc_active),
+      .desc_fence      (desc_fence),
+      .desc_arrive     (desc_arrive),
+      .desc_overwrite  (desc_overwrite),
+      .desc_evict_fence(desc_evict_fence)
   );
 
   for (genvar set = 0; set < N_SETS; set++) begin : g_set
@@ -59,8 +62,10 @@ module tb_epoch
         .desc_active         (desc_active),
         .desc_arrive         (desc_arrive),
         .desc_overwrite      (desc_overwrite),
+        .desc_evict_fence    (desc_evict_fence),
         .retire              (retire),
         .holder_send         (holder_send[set]),
+        .holder_key          (holder_key[set]),
         .check_valid         (check_valid[set]),
         .check_holder        (check_holder[set]),
         .check_cover         (check_cover[set]),
@@ -79,6 +84,7 @@ module tb_epoch
     sst_fence_t                                  fence;
     logic           [MAX_CORES-1:0]              retire;
     logic           [   N_SETS-1:0][N_HOLDERS-1:0] send;
+    sst_cover_key_t [   N_SETS-1:0][N_HOLDERS-1:0] request;
     logic           [   N_SETS-1:0]              check;
     logic           [   N_SETS-1:0][ HOLDER_W-1:0] holder;
     sst_cover_key_t [   N_SETS-1:0]              key;
@@ -96,7 +102,9 @@ module tb_epoch
   // Every arrival of an issuer starts a new generation of its descriptor. A
   // holder watches, per issuer, every generation from the first one it saw
   // onwards, because later arrivals are always added. Only the newest
-  // generation is stored, so a watched older one means the storage was lost.
+  // generation is stored. When a watched generation is overwritten, the
+  // holder is lost if that generation covers the key of its request, which
+  // is known from the send.
   // Each set is modelled as the walk epoch of one L1 with a table of its own,
   // and the two tables would hold the same descriptors because both L1s of a
   // core record the same messages. The model keeps them once.
@@ -106,6 +114,8 @@ module tb_epoch
   sst_fence_t    model_fence              [MAX_CORES];
   int            first_watched            [N_SETS] [N_HOLDERS] [MAX_CORES];
   int            waits_for                [N_SETS] [N_HOLDERS] [MAX_CORES];
+  sst_cover_key_t request_key             [N_SETS] [N_HOLDERS];
+  bit            model_lost               [N_SETS] [N_HOLDERS];
 
   // random stimulus state
   holder_state_e holder_state             [N_SETS] [N_HOLDERS];
@@ -125,6 +135,8 @@ module tb_epoch
   int            cover_wait_cycles        [N_SETS];
   int            cover_resend_after_wait  [N_SETS];
   int            cover_retire_in_check    [N_SETS];
+  int            cover_evict_may_cover    [N_SETS];
+  int            cover_evict_cannot_cover [N_SETS];
 
   // coverage counters of the pair
   int            cover_both_checks;
@@ -144,6 +156,8 @@ module tb_epoch
     for (int set = 0; set < N_SETS; set++) begin
       for (int holder = 0; holder < N_HOLDERS; holder++) begin
         holder_state[set][holder] = HOLDER_IDLE;
+        model_lost[set][holder]   = 1'b0;
+        request_key[set][holder]  = '0;
         for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
           first_watched[set][holder][issuer] = -1;
           waits_for[set][holder][issuer]     = -1;
@@ -194,11 +208,9 @@ module tb_epoch
     drop   = 1'b0;
     holder = int'(stimulus.holder[set]);
     if (!stimulus.check[set]) return 1'b0;
+    if (model_lost[set][holder]) drop = 1'b1;
     for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
-      if (watches(set, holder, issuer)) begin
-        if (first_watched[set][holder][issuer] < model_generation[issuer]) drop = 1'b1;
-        else if (sst_fence_covers(model_fence[issuer], stimulus.key[set])) drop = 1'b1;
-      end
+      if (watches(set, holder, issuer) && sst_fence_covers(model_fence[issuer], stimulus.key[set])) drop = 1'b1;
     end
     if (stimulus.arrive && sst_fence_covers(stimulus.fence, stimulus.key[set])) drop = 1'b1;
     return drop;
@@ -223,9 +235,26 @@ module tb_epoch
       end
     end
 
+    // the overwritten generation against the request key
+    if (recorded(stimulus) && model_written[stimulus.issuer]) begin
+      for (int set = 0; set < N_SETS; set++) begin
+        for (int other = 0; other < N_HOLDERS; other++) begin
+          if (stimulus.send[set][other] || !watches(set, other, stimulus.issuer)) continue;
+          if (sst_fence_covers(model_fence[stimulus.issuer], request_key[set][other])) begin
+            model_lost[set][other] = 1'b1;
+            cover_evict_may_cover[set]++;
+          end else begin
+            cover_evict_cannot_cover[set]++;
+          end
+        end
+      end
+    end
+
     for (int set = 0; set < N_SETS; set++) begin
       for (int other = 0; other < N_HOLDERS; other++) begin
         if (stimulus.send[set][other]) begin
+          model_lost[set][other]  = 1'b0;
+          request_key[set][other] = stimulus.request[set][other];
           for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
             first_watched[set][other][issuer] = model_active[issuer] ? model_generation[issuer] : -1;
             waits_for[set][other][issuer]     = -1;
@@ -286,6 +315,9 @@ module tb_epoch
     check_valid       = stimulus.check;
     check_holder      = stimulus.holder;
     for (int set = 0; set < N_SETS; set++) begin
+      for (int holder = 0; holder < N_HOLDERS; holder++) holder_key[set][holder] = request_key[set][holder];
+    end
+    for (int set = 0; set < N_SETS; set++) begin
       check_cover_arriving[set] = stimulus.arrive && sst_fence_covers(stimulus.fence, stimulus.key[set]);
 
       // a descriptor never written has no fence, so its cover bit is noise
@@ -335,11 +367,7 @@ module tb_epoch
   endtask
 
   function automatic bit lost_watch(int set, int holder);
-    for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
-      if (watches(set, holder, issuer) && first_watched[set][holder][issuer] < model_generation[issuer])
-        return 1'b1;
-    end
-    return 1'b0;
+    return model_lost[set][holder];
   endfunction
 
   task automatic count_reasons(stimulus_t stimulus, logic [N_SETS-1:0] drop);
@@ -389,8 +417,9 @@ module tb_epoch
     stimulus.issuer = 0;
     stimulus.fence  = '0;
     stimulus.retire = '0;
-    stimulus.send   = '0;
-    stimulus.check  = '0;
+    stimulus.send    = '0;
+    stimulus.request = '0;
+    stimulus.check   = '0;
     stimulus.holder = '0;
     stimulus.key    = '0;
     return stimulus;
@@ -425,6 +454,16 @@ module tb_epoch
     return key;
   endfunction
 
+  // request key of a holder, before its result is known
+  function automatic sst_cover_key_t random_request_key();
+    sst_cover_key_t key;
+    key           = random_key();
+    key.is_global = 1'b0;
+    key.s1_level  = ($urandom_range(0, 1) == 0) ? LEVEL_1G : LEVEL_512G;
+    key.s1_napot  = 1'b0;
+    return key;
+  endfunction
+
   // key of a 4 KiB host page and fences that do or do not cover it
   localparam logic [VPN_W-1:0] DIRECTED_VPN = VPN_W'('h100);
 
@@ -434,6 +473,14 @@ module tb_epoch
     key.asid     = ASID_W'(5);
     key.vpn      = DIRECTED_VPN;
     key.s1_level = LEVEL_4K;
+    return key;
+  endfunction
+
+  // the request that the directed result answers, of the widest leaf
+  function automatic sst_cover_key_t directed_request_key();
+    sst_cover_key_t key;
+    key          = directed_key();
+    key.s1_level = LEVEL_512G;
     return key;
   endfunction
 
@@ -451,6 +498,15 @@ module tb_epoch
     fence.kind = FENCE_VS_VA_ASID;
     fence.asid = ASID_W'(covering ? 5 : 6);
     fence.addr = {14'b0, DIRECTED_VPN, 12'h0};
+    return fence;
+  endfunction
+
+  // Same address space, another 1 GiB range of the same 512 GiB range. It may
+  // cover the directed request but never the directed result.
+  function automatic sst_fence_t far_fence();
+    sst_fence_t fence;
+    fence      = directed_fence(1'b1);
+    fence.addr = {14'b0, DIRECTED_VPN | VPN_W'(1 << 18), 12'h0};
     return fence;
   endfunction
 
@@ -476,13 +532,21 @@ module tb_epoch
 
   function automatic stimulus_t with_send_in(stimulus_t base, int set, int holder);
     stimulus_t stimulus;
-    stimulus                   = base;
-    stimulus.send[set][holder] = 1'b1;
+    stimulus                      = base;
+    stimulus.send[set][holder]    = 1'b1;
+    stimulus.request[set][holder] = directed_request_key();
     return stimulus;
   endfunction
 
   function automatic stimulus_t with_send(stimulus_t base, int holder);
     return with_send_in(base, directed_set, holder);
+  endfunction
+
+  function automatic stimulus_t with_far_arrival(stimulus_t base, int issuer);
+    stimulus_t stimulus;
+    stimulus       = with_arrival(base, issuer, 1'b1);
+    stimulus.fence = far_fence();
+    return stimulus;
   endfunction
 
   function automatic stimulus_t with_retire(stimulus_t base, int issuer);
@@ -621,9 +685,10 @@ module tb_epoch
     step(with_retire(quiet(), 7), drop_unused);
     pass(test_name);
 
-    // overwrite of a watched retired descriptor drops, with nothing to wait for
+    // overwrite of a watched retired descriptor that covers the request drops,
+    // with nothing to wait for
     test_name = {"overwrite_of_watched_retired", suffix};
-    step(with_arrival(quiet(), 6, 1'b0), drop_unused);
+    step(with_arrival(quiet(), 6, 1'b1), drop_unused);
     step(with_send(quiet(), 1), drop_unused);
     step(with_retire(quiet(), 6), drop_unused);
     idle(1);
@@ -632,6 +697,59 @@ module tb_epoch
     expect_drop(with_check(quiet(), 1), 1'b1);
     expect_wait(1, 1'b0);
     step(with_retire(quiet(), 6), drop_unused);
+    pass(test_name);
+
+    // Neither the overwritten descriptor nor its successor covers the
+    // request, so the result is kept after the overwrite.
+    test_name = {"overwrite_neither_covers", suffix};
+    step(with_arrival(quiet(), 6, 1'b0), drop_unused);
+    step(with_send(quiet(), 1), drop_unused);
+    step(with_retire(quiet(), 6), drop_unused);
+    idle(1);
+    step(with_arrival(quiet(), 6, 1'b0), drop_unused);
+    expect_drop(with_check(quiet(), 1), 1'b0);
+    idle(1);
+    expect_drop(with_check(quiet(), 1), 1'b0);
+    expect_wait(1, 1'b0);
+    step(with_retire(quiet(), 6), drop_unused);
+    pass(test_name);
+
+    // In the overwrite cycle the table still holds the replaced descriptor,
+    // which misses the result. From the next cycle it is tested against the
+    // request, which it may cover.
+    test_name = {"overwrite_far_check_windows", suffix};
+    step(with_far_arrival(quiet(), 4), drop_unused);
+    step(with_send(with_send(quiet(), 2), 3), drop_unused);
+    step(with_retire(quiet(), 4), drop_unused);
+    idle(1);
+    expect_drop(with_check(with_arrival(quiet(), 4, 1'b0), 2), 1'b0);
+    expect_drop(with_check(quiet(), 3), 1'b1);
+    expect_wait(3, 1'b0);
+    step(with_retire(quiet(), 4), drop_unused);
+    pass(test_name);
+
+    // the replaced descriptor is tested in the cycle after the overwrite
+    test_name = {"overwrite_check_next_cycle", suffix};
+    step(with_arrival(quiet(), 4, 1'b1), drop_unused);
+    step(with_send(with_send(quiet(), 0), 1), drop_unused);
+    step(with_retire(quiet(), 4), drop_unused);
+    step(with_arrival(quiet(), 4, 1'b0), drop_unused);
+    expect_drop(with_check(quiet(), 0), 1'b1);
+    idle(1);
+    expect_drop(with_check(quiet(), 1), 1'b1);
+    step(with_retire(quiet(), 4), drop_unused);
+    pass(test_name);
+
+    // a send in the cycle after the overwrite starts a fresh watch
+    test_name = {"send_after_overwrite", suffix};
+    step(with_arrival(quiet(), 3, 1'b1), drop_unused);
+    step(with_send(quiet(), 0), drop_unused);
+    step(with_retire(quiet(), 3), drop_unused);
+    step(with_arrival(quiet(), 3, 1'b0), drop_unused);
+    step(with_send(quiet(), 0), drop_unused);
+    idle(1);
+    expect_drop(with_check(quiet(), 0), 1'b0);
+    step(with_retire(quiet(), 3), drop_unused);
     pass(test_name);
 
     // retire in the drop cycle leaves nothing to wait for
@@ -704,7 +822,7 @@ module tb_epoch
 
     // an overwrite loses the descriptor only for the set that watched it
     test_name = "pair_overwrite_in_one_set";
-    step(with_arrival(quiet(), 13, 1'b0), drop_unused);
+    step(with_arrival(quiet(), 13, 1'b1), drop_unused);
     step(with_send_in(quiet(), 1, 2), drop_unused);
     step(with_retire(quiet(), 13), drop_unused);
     step(with_send_in(quiet(), 0, 2), drop_unused);
@@ -817,6 +935,7 @@ module tb_epoch
             if ($urandom_range(0, 99) < 2) holder_state[set][holder] = HOLDER_IDLE;
           end
         endcase
+        if (stimulus.send[set][holder]) stimulus.request[set][holder] = random_request_key();
       end
     end
 
@@ -865,6 +984,8 @@ module tb_epoch
       cover_wait_cycles[set]        = 0;
       cover_resend_after_wait[set]  = 0;
       cover_retire_in_check[set]    = 0;
+      cover_evict_may_cover[set]    = 0;
+      cover_evict_cannot_cover[set] = 0;
     end
     cover_both_checks     = 0;
     cover_split_outcome   = 0;
@@ -901,6 +1022,10 @@ module tb_epoch
         fail("kept results not reached often enough");
       if (cover_wait_cycles[set] < 100 || cover_resend_after_wait[set] < 20)
         fail("waits not reached often enough");
+      $display("set %0d overwritten watched descriptors: may cover %0d, cannot cover %0d", set,
+               cover_evict_may_cover[set], cover_evict_cannot_cover[set]);
+      if (cover_evict_may_cover[set] < 20 || cover_evict_cannot_cover[set] < 20)
+        fail("overwritten watched descriptors not reached often enough");
     end
     $display("pair: both sets checked %0d, outcomes split %0d, split on the same key %0d, loss in one set %0d",
              cover_both_checks, cover_split_outcome, cover_same_key_split, cover_lost_in_one_set);

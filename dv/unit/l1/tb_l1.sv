@@ -49,18 +49,20 @@ module tb_l1
   sst_fence_t      [MAX_CORES-1:0] table_desc_fence;
   logic            [MAX_CORES-1:0] table_desc_arrive;
   logic            [MAX_CORES-1:0] table_desc_overwrite;
+  sst_fence_t                      table_desc_evict;
 
   // the node's descriptor table, which sst_top places beside each L1 pair
   sst_fence_table u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .arrive_valid  (ring_l1_msg_valid),
-      .arrive_msg    (ring_l1_msg),
-      .retire        (ring_retire),
-      .desc_active   (table_desc_active),
-      .desc_fence    (table_desc_fence),
-      .desc_arrive   (table_desc_arrive),
-      .desc_overwrite(table_desc_overwrite)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .arrive_valid    (ring_l1_msg_valid),
+      .arrive_msg      (ring_l1_msg),
+      .retire          (ring_retire),
+      .desc_active     (table_desc_active),
+      .desc_fence      (table_desc_fence),
+      .desc_arrive     (table_desc_arrive),
+      .desc_overwrite  (table_desc_overwrite),
+      .desc_evict_fence(table_desc_evict)
   );
 
   sst_l1_tlb #(
@@ -89,7 +91,8 @@ module tb_l1
       .table_l1_desc_active   (table_desc_active),
       .table_l1_desc_fence    (table_desc_fence),
       .table_l1_desc_arrive   (table_desc_arrive),
-      .table_l1_desc_overwrite(table_desc_overwrite)
+      .table_l1_desc_overwrite(table_desc_overwrite),
+      .table_l1_desc_evict    (table_desc_evict)
   );
 
   // ===========================================================================
@@ -542,6 +545,22 @@ module tb_l1
       FENCE_G_ALL:      return entry.ctx.virt;
       default:          return 1'b0;
     endcase
+  endfunction
+
+  // The request of a miss entry before its result: non-global, not NAPOT and
+  // of the widest first-stage leaf of its modes (1 GiB for Sv39, and for a
+  // G stage alone over Sv39x4).
+  function automatic model_entry_t request_identity(logic [VPN_W-1:0] vpn, sst_ctx_t ctx);
+    model_entry_t entry;
+    bit           sv39;
+    entry     = '{default: '0};
+    entry.vpn = vpn;
+    entry.ctx = ctx;
+    sv39 = ctx.s1_mode == MODE_SV39 || (ctx.virt && ctx.s1_mode == MODE_BARE && ctx.g_mode == MODE_SV39);
+    entry.leaf.s1_level  = sv39 ? LEVEL_1G : LEVEL_512G;
+    entry.leaf.s1_napot  = 1'b0;
+    entry.leaf.s1_perm.g = 1'b0;
+    return entry;
   endfunction
 
   function automatic logic [PPN_W-1:0] ppn_for(logic [PPN_W-1:0] ppn, logic [VPN_W-1:0] vpn,
@@ -1442,8 +1461,8 @@ module tb_l1
   endtask
 
   // A result is dropped when a descriptor watched since its send covers it,
-  // when a watched descriptor was overwritten, or when the arriving message
-  // covers it. The entry then waits for the retire of every covering
+  // when an overwritten watched descriptor covers its request, or when the
+  // arriving message covers it. The entry then waits for the retire of every covering
   // descriptor still active and sends again.
   task automatic observe_drop(int index, output bit dropped);
     bit     arriving;
@@ -1601,7 +1620,10 @@ module tb_l1
     // requests in flight add the descriptor to their watch sets
     foreach (groups[index]) begin
       if ((groups[index].sent || groups[index].landed) && groups[index].send_cycle < cycle) begin
-        if (groups[index].watched[issuer]) groups[index].lost = 1'b1;
+        if (groups[index].watched[issuer]
+            && fence_covers(issuer_fence[issuer], request_identity(groups[index].vpn, groups[index].ctx))) begin
+          groups[index].lost = 1'b1;
+        end
         groups[index].watched[issuer] = 1'b1;
         if (fence_covers(fence, groups[index].identity)) groups[index].covered = 1'b1;
       end

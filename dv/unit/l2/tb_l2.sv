@@ -74,7 +74,7 @@ module tb_l2
   } installed_t;
 
   // watch: invalidations active at the send or arrived since; lost: one of
-  // them was overwritten by its issuer's next message
+  // them that covers the request was overwritten by its issuer's next message
   typedef struct packed {
     int                   mshr;
     logic [VPN_W-1:0]     vpn;
@@ -588,6 +588,15 @@ module tb_l2
     );
   endfunction
 
+  // A walk request before its result: non-global, not NAPOT and of the widest
+  // first-stage leaf of its modes (1 GiB for Sv39, and for a G stage alone
+  // over Sv39x4).
+  function automatic bit request_covered(sst_fence_t fence, sst_ctx_t ctx, logic [VPN_W-1:0] vpn);
+    bit sv39;
+    sv39 = ctx.s1_mode == MODE_SV39 || (ctx.virt && ctx.s1_mode == MODE_BARE && ctx.g_mode == MODE_SV39);
+    return model_covers(fence, ctx.virt, ctx.vmid, ctx.asid, 1'b0, vpn, sv39 ? 2 : 3, 1'b0);
+  endfunction
+
   function automatic bit fence_active(int issuer, longint at);
     return fence_arrive[issuer] <= at && fence_retire[issuer] >= at;
   endfunction
@@ -859,9 +868,15 @@ module tb_l2
       return;
     end
     fences_seen++;
-    foreach (walks[index]) if (walks[index].watch[issuer]) walks[index].lost = 1;
-    foreach (answering[index])
-    if (answering[index].walk.watch[issuer]) answering[index].walk.lost = 1;
+    foreach (walks[index]) begin
+      if (walks[index].watch[issuer] && request_covered(fence_of[issuer], walks[index].ctx, walks[index].vpn))
+        walks[index].lost = 1;
+    end
+    foreach (answering[index]) begin
+      if (answering[index].walk.watch[issuer]
+          && request_covered(fence_of[issuer], answering[index].walk.ctx, answering[index].walk.vpn))
+        answering[index].walk.lost = 1;
+    end
     foreach (walks[index]) walks[index].watch[issuer] = 1'b1;
     foreach (answering[index]) answering[index].walk.watch[issuer] = 1'b1;
     fence_of[issuer]     = msg.fence;
