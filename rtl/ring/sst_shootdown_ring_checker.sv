@@ -334,9 +334,10 @@ module sst_shootdown_ring_checker
   // The age runs from the first cycle a fence is presented with no earlier
   // fence of its core in flight. Every slice must report done within the
   // latency of the message type. A fence whose walker-pool done comes later
-  // than its latency is excused from the bound, because only an A/D write on
-  // the bus may hold that done and the bus is not visible here. The pool
-  // checker asserts that case.
+  // than its latency is excused from the bound. Only an A/D write already on
+  // the bus, of a walk that this fence's message marked, may hold that done,
+  // and neither the bus nor the marks are visible here. The pool checker
+  // asserts that rule for each issuer.
   localparam int unsigned AGE_W = $clog2(ASID_ACK_BOUND + 2);
 
   function automatic bit address_type(sst_fence_kind_e kind);

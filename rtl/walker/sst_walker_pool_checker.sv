@@ -258,7 +258,9 @@ module sst_walker_pool_checker
   // ---------------------------------------------------------------------------
   // Every walk a message may cover is marked in the cycle after it. Done
   // comes once per message, not before the second cycle after it, and at the
-  // latest in the cycle after one in which no write was held.
+  // latest in the cycle after one in which no write of a walk that message
+  // marked was held. Only a write already on the bus in the arrival cycle
+  // counts, and it counts for the issuers whose messages marked its walk.
   logic       msg_valid_q;
   sst_fence_t msg_fence_q;
 
@@ -275,19 +277,60 @@ module sst_walker_pool_checker
 
   logic [MAX_CORES-1:0] done_pending_q;
   logic [MAX_CORES-1:0] done_arrived_q;
-  logic                 held_any_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_pending_q <= '0;
       done_arrived_q <= '0;
-      held_any_q     <= 1'b0;
     end else begin
       done_pending_q <= (done_pending_q & ~pool_ring_done)
           | (ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0);
       done_arrived_q <= ring_pool_msg_valid ? (MAX_CORES'(1'b1) << ring_pool_msg.issuer) : '0;
-      held_any_q <= |axi_pool_wr_held;
     end
+  end
+
+  // held writes of marked walks, by issuer
+  logic [CORE_ID_W-1:0]                msg_issuer_q;
+  logic [N_WALKERS-1:0]                bus_marked;
+  logic [N_WALKERS-1:0]                bus_marked_q;
+  logic [N_WALKERS-1:0][MAX_CORES-1:0] marked_hold;
+  logic [N_WALKERS-1:0][MAX_CORES-1:0] marked_hold_q;
+  logic [MAX_CORES-1:0]                marked_held;
+  logic [MAX_CORES-1:0]                marked_held_q;
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_marked_hold
+    assign bus_marked[walker] = ring_pool_msg_valid && axi_pool_wr_held[walker]
+        && (ctx_state[walker] != CTX_FREE) && sst_walk_marked_by(
+        ring_pool_msg.fence, ctx_walk[walker].req.ctx
+    );
+
+    for (genvar issuer = 0; issuer < MAX_CORES; issuer++) begin : g_issuer
+      assign marked_hold[walker][issuer] = axi_pool_wr_held[walker] && (marked_hold_q[walker][issuer]
+          || (msg_valid_q && bus_marked_q[walker] && msg_issuer_q == CORE_ID_W'(unsigned'(issuer))));
+    end
+  end
+
+  always_comb begin
+    marked_held = '0;
+    for (int unsigned walker = 0; walker < N_WALKERS; walker++) begin
+      marked_held |= marked_hold[walker];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_marked_q  <= '0;
+      marked_hold_q <= '0;
+      marked_held_q <= '0;
+    end else begin
+      bus_marked_q  <= bus_marked;
+      marked_hold_q <= marked_hold;
+      marked_held_q <= marked_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_pool_msg_valid) msg_issuer_q <= ring_pool_msg.issuer;
   end
 
   a_done_after_message :
@@ -299,7 +342,12 @@ module sst_walker_pool_checker
 
   a_done_unless_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((done_pending_q & ~done_arrived_q & ~pool_ring_done) != '0) |-> held_any_q);
+    (done_pending_q & ~done_arrived_q & ~pool_ring_done & ~marked_held_q) == '0)
+  else $error("done %b late with marked writes held %b", done_pending_q & ~done_arrived_q & ~pool_ring_done,
+              marked_held_q);
+
+  a_done_after_marked_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_ring_done & marked_held_q) == '0);
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_marks
     logic covered;

@@ -3160,6 +3160,77 @@ module tb_walker
     $display("  write on the bus held done for %0d cycles, done the cycle after the response",
              done_cycle[8] - message_cycle);
 
+    // A write on the bus of a walk that the message does not mark leaves
+    // done on time, and the walk completes.
+    flush_caches();
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    for (int id = 0; id < N_IDS; id++) hold_write[id] = 1;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    waited = 0;
+    while (write_waiting(0, 1) < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write on the bus");
+    end
+    first = write_waiting(0, 1);
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 2), 14);
+    message_cycle = done_arrival[14];
+    waited = 0;
+    while (done_waiting[14]) begin
+      @(negedge clk);
+      if (++waited > 10) $fatal(1, "done held by the write of a walk the message does not mark");
+    end
+    if (done_cycle[14] != message_cycle + 2 || write_waiting(0, 1) != first)
+      $fatal(1, "done in cycle %0d for the message in cycle %0d, write %0d on the bus", done_cycle[14],
+             message_cycle, write_waiting(0, 1));
+    release_write[first] = 1;
+    wait_idle();
+    retire(14);
+    if (item.dropped || item.got.fault != FAULT_NONE || !mem.read(slot)[6])
+      $fatal(1, "walk beside a message that does not mark it: %s, PTE %0h", out_text(item.got), mem.read(slot));
+    clear_holds();
+    $display("  write on the bus of an unmarked walk: done two cycles after the message, walk completed");
+
+    // The same write, its walk marked by one message, holds that message's
+    // done only. A message from another issuer that does not mark the walk
+    // is done on time while the first still waits.
+    flush_caches();
+    mem.write(slot, make_pte('h7_0d18, V | R | W));
+    for (int id = 0; id < N_IDS; id++) hold_write[id] = 1;
+    item = queue_walk(ctx, 'h00d18, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = 1;
+    waited = 0;
+    while (write_waiting(0, 1) < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write on the bus");
+    end
+    first = write_waiting(0, 1);
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 1), 15);
+    repeat (4) @(negedge clk);
+    send_message(fence_of(FENCE_VS_ASID, 0, 0, 2), 14);
+    message_cycle = done_arrival[14];
+    waited = 0;
+    while (done_waiting[14]) begin
+      @(negedge clk);
+      if (++waited > 10) $fatal(1, "done held by the write of a walk another issuer's message marked");
+    end
+    if (done_cycle[14] != message_cycle + 2 || !done_waiting[15])
+      $fatal(1, "done in cycle %0d for the message in cycle %0d, marking message waiting %0b", done_cycle[14],
+             message_cycle, done_waiting[15]);
+    release_write[first] = 1;
+    waited = 0;
+    while (done_waiting[15]) begin
+      @(negedge clk);
+      if (++waited > 10) $fatal(1, "done not sent after the write response");
+    end
+    if (done_cycle[15] != wr_cycle[first] + 1)
+      $fatal(1, "done in cycle %0d, write response in %0d", done_cycle[15], wr_cycle[first]);
+    wait_idle();
+    retire(15);
+    retire(14);
+    if (!item.dropped) $fatal(1, "walk with a held write not dropped");
+    clear_holds();
+    $display("  write on the bus held only the done of the message that marked its walk");
+
     // Both IDs of walker 0 draining: it takes no walk, and with every other
     // walker busy no ready is offered.
     flush_caches();
