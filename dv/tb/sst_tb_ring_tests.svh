@@ -2211,3 +2211,203 @@ task automatic test_ring_reserved_kind();
   $display("INFO ring_reserved_kind: %0d checks in all", reserved_checks);
   if (reserved_checks == 0) env.error("ring_reserved_kind: checked nothing");
 endtask
+
+// ---------------------------------------------------------------------------
+// ring_uncovered_fence_stream
+// ---------------------------------------------------------------------------
+// The last core sits alone in shootdown domain 1 and loads one fresh guest
+// page at a time with the walk caches off, so every load is a full nested
+// walk. Core 0 fences back to back from domain 0 with kinds that cannot cover
+// those walks, and the loads must keep completing as they do with no fences.
+// A last stream covers the walks, and there the loads need only come back
+// once it stops.
+localparam int unsigned STREAM_BASELINE_LOADS = 4;
+localparam int unsigned STREAM_CYCLES         = 3000;
+localparam int unsigned STREAM_COVERED_CYCLES = 1000;
+localparam int unsigned STREAM_READ_LATENCY   = 8;
+localparam int unsigned STREAM_PAGES          = 128;
+
+sst_pt_space stream_space;
+sst_word_t   stream_pages [$];
+int          stream_reads [$];
+int unsigned stream_next;
+int          stream_baseline;
+int          stream_walk;
+
+function automatic int unsigned stream_index();
+  return env.port_index(N_CORES - 1, PORT_DATA);
+endfunction
+
+function automatic bit stream_port_idle();
+  int unsigned index;
+  index = stream_index();
+  if (env.stimulus[index].size() != 0 || env.retry_queue[index].size() != 0 || env.presented[index]) return 1'b0;
+  for (int t = 0; t < N_TAGS; t++) if (env.outstanding[index][t] != null) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic void stream_push();
+  sst_lookup_req_t req;
+  if (stream_next >= stream_pages.size()) begin
+    env.error("ring_uncovered_fence_stream: ran out of mapped pages");
+    return;
+  end
+  req = load_of(stream_space, stream_pages[stream_next] + sst_word_t'(8 * (stream_next % 512)));
+  stream_reads.push_back(expect_now(req).reads.size());
+  env.push(N_CORES - 1, PORT_DATA, req);
+  stream_next++;
+endfunction
+
+// Fences of one kind from core 0, each presented in the cycle after the
+// previous acknowledgment, beside the loads of the last core
+task automatic stream_phase(input string label, input bit covering, input sst_fence_t fence,
+                            input int unsigned cycles);
+  int unsigned first_finished;
+  int unsigned first_fence;
+  int unsigned index;
+  longint      stop;
+  int          loads;
+  int          worst;
+  int          fences;
+  int          fence_worst;
+  longint      reads_sum;
+  int          required;
+
+  index          = stream_index();
+  first_finished = env.finished.size();
+  first_fence    = env.fence_log.size();
+  stop           = env.cycle + cycles;
+  while (env.cycle < stop) begin
+    if (env.fence_queue[0].size() == 0) env.fence_queue[0].push_back(fence);
+    if (stream_port_idle()) stream_push();
+    tick();
+  end
+
+  // A covered load may be dropped and walked again after the retire of the
+  // fence in flight and of one more that may already be queued
+  drain(covering ? 2 * ADDRESS_BOUND + stream_walk : DRAIN_CYCLES);
+  wait_fences();
+
+  loads     = 0;
+  worst     = 0;
+  reads_sum = 0;
+  for (int i = first_finished; i < env.finished.size(); i++) begin
+    sst_tb_request record;
+    int            latency;
+    record = env.finished[i];
+    if (env.port_index(record.core, record.port) != index || record.status == LOOKUP_RETRY) continue;
+    latency = int'(record.finish_cycle - record.accept_cycle);
+    if (latency > worst) worst = latency;
+    if (record.finish_cycle < stop) begin
+      loads++;
+      reads_sum += record.reads_at_answer - record.reads_at_accept;
+    end
+    if (!covering && latency > stream_walk)
+      env.error($sformatf("ring_uncovered_fence_stream: %s, load of %h accepted at %0d completed after %0d cycles, bound %0d",
+                          label, record.req.va, record.accept_cycle, latency, stream_walk));
+  end
+  fence_worst = worst_fence_latency(first_fence, fences);
+
+  $display("MEASURE make test: ring_uncovered_fence_stream, %s: %0d loads completed in %0d cycles, worst load %0d cycles (bound %0d), %0d reads per completed load, %0d fences, worst acknowledgment %0d cycles (limit %0d)",
+           label, loads, cycles, worst, stream_walk, loads ? int'(reads_sum / loads) : 0, fences, fence_worst,
+           ADDRESS_BOUND);
+
+  if (fences == 0) env.error($sformatf("ring_uncovered_fence_stream: %s, no fence was acknowledged", label));
+  if (fence_worst > int'(ADDRESS_BOUND))
+    env.error($sformatf("ring_uncovered_fence_stream: %s, acknowledgment after %0d cycles, limit %0d", label,
+                        fence_worst, ADDRESS_BOUND));
+
+  // Back to back within the bound gives at least one fence per bound
+  if (fences < int'(cycles / (ADDRESS_BOUND + 1)))
+    env.error($sformatf("ring_uncovered_fence_stream: %s, only %0d fences in %0d cycles", label, fences, cycles));
+  if (covering) return;
+
+  // A fence that covers none of the walks leaves them as fast as with no
+  // fences. The floor allows a quarter more per load than the baseline for
+  // slice lookups that the fences take.
+  required = int'(cycles) / (stream_baseline + stream_baseline / 4);
+  if (loads < required)
+    env.error($sformatf("ring_uncovered_fence_stream: %s, %0d loads completed in %0d cycles, at least %0d required",
+                        label, loads, cycles, required));
+endtask
+
+task automatic test_ring_uncovered_fence_stream();
+  sst_pt_vm    vm;
+  sst_word_t   base;
+  int unsigned numbers[];
+  bit [31:0]   ctrl;
+  int          walk_reads;
+  sst_fence_t  fence;
+
+  header_load();
+  env.keep_finished     = 1'b1;
+  env.axi.latency_min   = STREAM_READ_LATENCY;
+  env.axi.latency_max   = STREAM_READ_LATENCY;
+  env.axi.ready_percent = 100;
+
+  // L2, hardware A/D and logging on, the three walk caches off
+  ctrl = '0;
+  ctrl = field_put("CTRL", "L2_EN", ctrl, 1);
+  ctrl = field_put("CTRL", "HW_AD_EN", ctrl, 1);
+  ctrl = field_put("CTRL", "LOG_EN", ctrl, 1);
+  reg_write("CTRL", ctrl);
+  numbers = new[N_CORES];
+  for (int core = 0; core < N_CORES; core++) numbers[core] = (core == N_CORES - 1) ? 1 : 0;
+  domain_write(numbers);
+
+  vm           = builder.new_vm(MODE_SV48, VMID_W'(14'h0031));
+  stream_space = builder.new_guest_space(vm, MODE_SV48, ASID_W'(16'h0032));
+  base         = builder.random_va(stream_space, LEVEL_2M);
+  for (int p = 0; p < STREAM_PAGES; p++) begin
+    sst_pt_mapping mapping;
+    mapping = builder.map_guest(stream_space, base + (sst_word_t'(p) << PAGE_SHIFT), LEVEL_4K, FLAGS_RW_AD,
+                                LEVEL_4K, FLAGS_URW_AD, 1);
+    if (mapping == null) $fatal(1, "ring_uncovered_fence_stream: no guest-physical page for page %0d", p);
+    stream_pages.push_back(mapping.va);
+  end
+
+  // Every VS-stage level reads its PTE after a G-stage walk of its table
+  // page, and the guest-physical page is walked last
+  walk_reads = (sst_mode_levels(MODE_SV48) + 1) * sst_mode_levels(MODE_SV48) + sst_mode_levels(MODE_SV48);
+
+  // No fences: the walk time that bounds every later load
+  stream_baseline = 0;
+  for (int k = 0; k < STREAM_BASELINE_LOADS; k++) begin
+    sst_tb_request record;
+    int            latency;
+    stream_push();
+    drain(4000);
+    record  = env.finished[$];
+    latency = int'(record.finish_cycle - record.accept_cycle);
+    if (latency > stream_baseline) stream_baseline = latency;
+    if (stream_reads[k] != walk_reads)
+      env.error($sformatf("ring_uncovered_fence_stream: the model walks page %0d with %0d reads, expected %0d", k,
+                          stream_reads[k], walk_reads));
+    if (record.reads_at_answer - record.reads_at_accept != stream_reads[k])
+      env.error($sformatf("ring_uncovered_fence_stream: load %0d made %0d memory reads, the model %0d", k,
+                          record.reads_at_answer - record.reads_at_accept, stream_reads[k]));
+  end
+
+  // Each read waits for the one before it
+  if (stream_baseline < walk_reads * int'(STREAM_READ_LATENCY))
+    env.error($sformatf("ring_uncovered_fence_stream: a walk of %0d reads at %0d cycles took only %0d cycles",
+                        walk_reads, STREAM_READ_LATENCY, stream_baseline));
+  stream_walk = 2 * stream_baseline;
+  $display("MEASURE make test: ring_uncovered_fence_stream, no fences: %0d loads, worst %0d cycles, %0d reads each, bound per load %0d cycles",
+           STREAM_BASELINE_LOADS, stream_baseline, walk_reads, stream_walk);
+
+  fence      = make_fence(FENCE_G_VMID, null);
+  fence.virt = 1'b1;
+  fence.vmid = VMID_W'(14'h03ff);
+  stream_phase("FENCE_G_VMID of VMID 0x3ff", 1'b0, fence, STREAM_CYCLES);
+
+  fence      = make_fence(FENCE_VS_VA_ASID, null, base);
+  fence.asid = ASID_W'(16'h0099);
+  stream_phase("host FENCE_VS_VA_ASID of ASID 0x99", 1'b0, fence, STREAM_CYCLES);
+
+  fence = make_fence(FENCE_VS_ALL, null);
+  stream_phase("host FENCE_VS_ALL", 1'b0, fence, STREAM_CYCLES);
+
+  fence = make_fence(FENCE_G_VMID, vm.g_space);
+  stream_phase("FENCE_G_VMID of the loads' VMID 0x31", 1'b1, fence, STREAM_COVERED_CYCLES);
+endtask

@@ -1612,6 +1612,7 @@ module sst_tb_tests
       "ring_hit_every_cycle_fences":        test_ring_hit_every_cycle_fences();
       "fence_type_precision":               test_fence_type_precision();
       "ring_reserved_kind":                 test_ring_reserved_kind();
+      "ring_uncovered_fence_stream":        test_ring_uncovered_fence_stream();
       "spike_walks":                        test_spike_walks();
       "axi_sixteen_outstanding":            test_axi_sixteen_outstanding();
       "ring_ad_write_slow_response":        test_ring_ad_write_slow_response();
