@@ -7,7 +7,9 @@ work. Each finding below is a concrete failing case. Rows R1 to R10 and S1 to
 S6 concern the base plan, and rows C1 to C4 the L1 slow-miss path, the RAM
 wrapper contract and the A/D writes of the memory port. Rows N1 to N4 concern
 Svnapot, Svpbmt and the descriptor table shared by the two L1s of a core,
-and were found by a review of that change alone. Every finding was
+and were found by a review of that change alone. Row E1 was found by a
+top-level case after that change was built, and changed the descriptor
+storage rule of the specification. Every finding was
 confirmed, and the fix column describes the design as built. The last column
 names the make target or check that covers it (``top-*`` stands for every
 build the test runs on).
@@ -105,4 +107,9 @@ N3   A fence inside a VS-stage 2 MiB page but outside the      stale translation
 N4   An A/D write already on the bus to an NC- or IO-typed     missed target          None. A write on the bus cannot be recalled, so the        ``top-*-pbmt_ad_write_bound``
      table page holds a fence's acknowledgment for its write                          exception of C4 applies to every memory type, with the
      response, which a device may give late.                                          response latencies stated in the specification.
+E1   A core fences back to back, every 16 cycles, with         hang                   A watched descriptor that is overwritten drops the         ``unit-epoch``,
+     fences that cover no walk of another domain's core.                              request only when it covers a key of the request (its      ``top-*-ring_uncovered_fence_stream``
+     Every overwrite of a watched retired descriptor drops                            context, page and widest first-stage leaf), tested in the
+     that core's 350-cycle walks, which never complete                                cycle after the overwrite.
+     while the stream lasts.
 ===  ========================================================  =====================  =========================================================  ==============================

@@ -522,7 +522,10 @@ an A/D write on the bus holds it until the write response, which the ring
 does not see. The pool figure is one more than the two cycles of a pool done
 that no write holds, so that the unit test's pool model is held to the
 bound. ``a_done_unless_held`` of ``sst_walker_pool_checker`` asserts that
-a later pool done comes only while a write is held. ``formal-ring_any_done``
+a later pool done for an issuer comes only while a write is held whose walk
+that issuer's message marked and which was on the bus when the message
+arrived, and ``a_done_after_marked_writes`` that no done comes while such a
+write is held. ``formal-ring_any_done``
 shows that the ring adds nothing to such a delay, and ``a_ack_on_time``
 still holds for an excused fence. At the end of a run the checker prints
 one ``STATS ring`` line with the number of fences held to the bound and the

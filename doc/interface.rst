@@ -205,10 +205,11 @@ Unit port budget
 Units are synthesized and timed one at a time, so every port between units
 also carries a budget. A signal that leaves a flop, or a flop and one gate,
 gives its driving unit 30 % of the period and its receiving unit 70 %. Four
-paths cross a unit within one cycle by design, and their budgets are split
-along the path as the table below gives. No other path may pass from an input
-of a unit to one of its outputs in the same cycle, and the top holds no logic
-between two units. The walker pool therefore offers its walk ready to one
+paths cross a unit within one cycle by design and a fifth crosses the top.
+Their budgets are split along the path as the table below gives. No other
+path may pass from an input of a unit to one of its outputs in the same
+cycle, and the top holds no logic between two units except the fence tables
+of the L1 pairs. The walker pool therefore offers its walk ready to one
 slice at a time from a flop and decodes its result valid per slice ahead of
 the flop. The offer moves round robin among the slices that present a walk,
 so a waiting slice is accepted before any other slice is offered twice, and a
@@ -221,19 +222,24 @@ before the walker pool, which adds one cycle to every walk access. The
 cancel, held and withdrawn signals between the pool and the port leave
 flops. The mark (``pool_axi_mark``) is decoded from the ring message in the
 cycle it reaches the walker pool and stops a write at the port in that
-cycle (see Memory port). Minimum delays are 1.5 % on unit inputs (the
-fastest clock-to-q of the library) and 0 % on unit outputs, because both
-ends are flops of the block.
+cycle (see Memory port). The fence table of a core (``sst_fence_table``) sits
+in the top between the ring and the core's two L1s. Its descriptor active
+bits, fence descriptors and evicted descriptor leave flops and take the
+budget of a flop-driven port. Its arrival and overwrite bits are decoded from
+the ring message in the cycle the message reaches the L1 pair's node.
+Minimum delays are 1.5 % on unit inputs (the fastest clock-to-q of the
+library) and 0 % on unit outputs, because both ends are flops of the block.
 
-==========================================  ========  ========  ========
-Path                                        Driver    Crossed   Receiver
-==========================================  ========  ========  ========
-flop-driven port between two units          30 %      n/a       70 %
-new miss: L1 to crossbar to slice           30 %      45 %      25 %
-grant: L1 request to crossbar to L1         30 %      45 %      25 %
-response: slice to crossbar to L1 landing   30 %      35 %      35 %
-mark: ring to walker pool to memory port    30 %      35 %      35 %
-==========================================  ========  ========  ========
+==================================================  ========  ========  ========
+Path                                                Driver    Crossed   Receiver
+==================================================  ========  ========  ========
+flop-driven port between two units                  30 %      n/a       70 %
+new miss: L1 to crossbar to slice                   30 %      45 %      25 %
+grant: L1 request to crossbar to L1                 30 %      45 %      25 %
+response: slice to crossbar to L1 landing           30 %      35 %      35 %
+mark: ring to walker pool to memory port            30 %      35 %      35 %
+descriptor arrival: ring to top fence table to L1   30 %      10 %      60 %
+==================================================  ========  ========  ========
 
 The new-miss path is cycle 1 of the idle L2 hit (see Latency), in which the
 L1 presents a new miss, the slice arbiter grants it and the slice registers
@@ -374,7 +380,8 @@ Fence request
 
 A fence (``sst_fence_t``) names one of the invalidation types below. Stage-1
 types apply to host translations when ``virt`` is clear, or to the VS-stage
-translations of ``vmid`` when it is set.
+translations of ``vmid`` when it is set. Whether they also remove the
+G-stage-only translations (``s1_mode`` Bare) of that VMID is free.
 
 =====================  ==================================  ===============================================
 ``kind``               RISC-V source                       Entries invalidated
@@ -430,7 +437,7 @@ bits 63:39 must equal bit 38, and with Sv48 bits 63:48 must equal bit 47;
 otherwise the request gets a page fault. With the first stage Bare (G-stage
 translation only) the VA is the guest-physical address and must be below
 2^41 for Sv39x4 or 2^50 for Sv48x4; otherwise it gets a guest-page fault with
-``fault_gpa`` equal to the VA.
+``fault_gpa`` equal to bits 55:0 of the VA.
 
 A request that hits an entry and fails only its G-stage permission, or a store
 that hits an entry whose D bit is clear in an active stage, is answered
@@ -587,7 +594,7 @@ Exclusive read answered without EXOKAY                          access fault
 
 For the G stage every guest access is a user access, and the G-stage MXR is
 ``attr.g_mxr``. The implicit reads of VS-stage PTEs need G-stage read
-permission.
+permission, whatever ``attr.g_mxr``.
 
 A and D updates
 ---------------
@@ -685,7 +692,8 @@ is held for as long as the memory accesses of its walk take, so no upper bound
 applies under load.
 
 The block writes memory only to set A or D bits. Every write is the PTE read
-by the exclusive read with A, or A and D, set.
+by the exclusive read with A, or A and D, set, and it is made even when that
+read already shows them set.
 
 Svnapot and Svpbmt
 ------------------
@@ -1493,8 +1501,9 @@ A descriptor is held from its arrival at the node until it has retired and every
 request sent before the retirement has returned. A result is dropped when a covering
 descriptor was active at the node at the send, arrived after the send, or arrives in
 the cycle of the check. An invalidation that arrives in the cycle a request is sent
-counts for that request. A node that runs out of descriptor storage treats every
-request older than the descriptor it drops as covered.
+counts for that request. A node that drops a retired descriptor that a request still
+watches treats the request as covered only when that descriptor covers the request
+key given below.
 
 Each node keeps one descriptor per issuer, because an issuer has one shootdown in
 flight. The two L1s of a core sit at one ring node and share one descriptor table,
@@ -1504,7 +1513,17 @@ holder keeps a watch set of descriptors: at the send it takes every active descr
 and any that arrives in that cycle, and every later arrival is added to it. A result
 is checked against the watched descriptors and the one arriving in the check cycle.
 When a new message overwrites a retired descriptor that a holder still watches, the
-holder's request counts as covered, which is the storage rule above. A dropped
+node keeps the replaced descriptor for one more cycle and tests it against a key of
+the holder's request. The key holds the request's ``virt``, VMID, ASID and page
+number, is neither global nor NAPOT, and takes the widest first-stage leaf that the
+request's modes allow: 1 GiB for an Sv39 first stage and for a G-stage-only request
+over Sv39x4, and 512 GiB otherwise, so every leaf that the request can return lies
+inside the key's range. When the replaced descriptor covers the key, the request counts as covered from the
+cycle after the overwrite, and a result checked in that cycle is dropped too. In the
+overwrite cycle the descriptor is still stored and is tested against the result as
+usual. A holder that sends in the overwrite cycle or the cycle after it is not
+affected. A fence that cannot cover a request therefore never drops it, however
+often its issuer fences. A dropped
 holder waits until every covering descriptor that was still active at the drop has
 retired, and then sends again.
 
@@ -1773,9 +1792,9 @@ Every transfer has one wait state. The request is captured in the setup
 phase and executed in the first access cycle, and ``s_apb_pready`` is high in
 the second access cycle together with ``s_apb_prdata`` and
 ``s_apb_pslverr``. All three outputs come from flops. A write changes the
-register at the end of the first access cycle, so the new value is seen by
-the other units from the cycle in which ``s_apb_pready`` is high. Reads have
-no side effects.
+register at the end of the first access cycle, so every new value except the
+shootdown destination sets is seen by the other units from the cycle in which
+``s_apb_pready`` is high. Reads have no side effects.
 
 ``s_apb_pready`` is low while reset is asserted and until the internal reset
 has ended. With the edges counted as in the section on clock and reset, a
@@ -1874,7 +1893,9 @@ Register          Bits     Field               Reset   Meaning
 ``LOG_CONTEXT``   29:16    ``VMID``            0       VMID of the walk, 0 when ``virt`` is clear
 ``LOG_VPN_LO``    31:0     ``VPN``             0       page number bits 31 to 0
 ``LOG_VPN_HI``    5:0      ``VPN``             0       page number bits 37 to 32
-``LOG_GPA_LO``    31:0     ``GPA``             0       guest-physical address bits 31 to 0
+``LOG_GPA_LO``    31:0     ``GPA``             0       guest-physical address bits 31 to 0, with
+                                                           bits 11:0 zero for a fault on the access
+                                                           itself
 ``LOG_GPA_HI``    23:0     ``GPA``             0       guest-physical address bits 55 to 32
 ================  =======  ==================  ======  ===========================================
 
@@ -1927,11 +1948,12 @@ writes. The destination sets on ``regs_ring_dest`` are updated at the clock
 edge that completes the APB write. Slices and the walker pool act on every
 shootdown regardless of domain.
 
-The ring takes the destination set when it admits a fence, so a domain write
-never changes a fence in flight. It applies to fences admitted after the
-write. Entries that a moved core cached under its old domain are not flushed
-by the change, so software must fence the moved core's translations after
-moving it.
+The ring takes the destination set when it accepts a fence, so a domain
+write never changes a fence in flight. A fence accepted in the cycle in which
+``s_apb_pready`` is high takes the old set, and a domain write applies to
+fences accepted after it. Entries that a moved core cached under its old
+domain are not flushed by the change, so software must fence the moved core's
+translations after moving it.
 
 Fault log
 ---------
@@ -1954,8 +1976,9 @@ Code    Cause               Event
 is ``REQUESTER`` / 2, and an even number is the instruction TLB and an odd
 number the data TLB. ``VPN`` is the page number of the request's address,
 which is a guest-physical page when the VS stage is Bare. ``GPA`` is the
-faulting guest-physical address of a guest-page fault and carries no
-meaning for the other causes.
+faulting guest-physical address of a guest-page fault, with bits 11:0 zero
+for a fault on the access itself, and carries no meaning for the other
+causes.
 
 Software reads the head record in ``LOG_INFO`` to ``LOG_GPA_HI`` in any order
 and as often as needed, then writes ``LOG_CTRL.POP`` to remove it. While the
@@ -1975,9 +1998,18 @@ not logged either.
 Interrupt
 ---------
 
-``fault_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set
-together with its bit in ``IRQ_ENABLE``. A status bit is set by its event and
+``fault_irq`` is a level output, high in exactly the cycles in which
+``IRQ_STATUS & IRQ_ENABLE`` is nonzero. A status bit is set by its event and
 cleared by writing one to it. An event in the same cycle as the clearing
-write wins, so no event is lost. ``fault_irq`` rises in the cycle in which
-the record appears in the log. A handler clears ``IRQ_STATUS`` and then pops records
-until ``LOG_STATUS.COUNT`` is zero.
+write wins, so no event is lost.
+
+``fault_irq`` leaves a flop, because its receiver samples it with its own
+synchronizer. The flop is loaded with the next values of ``IRQ_STATUS`` and
+``IRQ_ENABLE``, so it adds no cycle to the level and does not pulse when a
+status bit and its enable change at the same edge. For an enabled record
+event it rises in the first cycle in which the record is in the log, which is
+the first cycle in which ``IRQ_STATUS.RECORD`` is set. It falls in the first
+cycle in which the clearing write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` has
+taken effect, which is the cycle in which that write's ``s_apb_pready`` is
+high. A handler clears ``IRQ_STATUS`` and then pops records until
+``LOG_STATUS.COUNT`` is zero.

@@ -182,6 +182,17 @@ memory traffic or a case that only a narrow timing window reaches.
        residency still holds after the other kinds stops hitting a warm L1,
        is walked by a core that never held it, or, without other kinds, walks
        a sibling page with more reads than before the fence.
+   * - ``ring_uncovered_fence_stream``
+     - default, small
+     - With the last core alone in its own domain making nested loads whose
+       walks take 24 reads each, and core 0 fencing in the cycle after each
+       acknowledgment with fences that cannot cover them (a VMID with no VM,
+       a host ASID, all host VS-stage), a load takes more than twice the
+       worst latency measured without fences, fewer than one load per 1.25
+       such latencies completes during a 3,000-cycle stream, or a fence is
+       acknowledged after 64 cycles. A stream that covers the loads may drop
+       them, and each must complete within two walks and two fences after
+       the stream stops.
    * - ``axi_first_id_after_reset``
      - default, small, odd
      - A walker makes no access after one of the resets, or a walker that a
@@ -557,6 +568,10 @@ by name, and the builds they run on are those of the test list.
        and drops no walk result or walk-cache insert
      - ``ring_reserved_kind``, ``unit-epoch``, ``unit-walker``, ``unit-l2``, ``unit-ref``
      - none
+   * - A retired descriptor that a request watches is overwritten, and drops
+       the request only when it covers the request's key
+     - ``ring_uncovered_fence_stream``, ``unit-epoch``, ``unit-l1``, ``unit-l2``
+     - ``sst_walk_watch``: ``c_evict_may_cover``, ``c_evict_cannot_cover``
    * - An invalidation arrives in the cycle a walk's last PTE returns
      - ``ring_fence_at_last_pte``
      - ``sst_walker_pool``: ``c_mark_at_last_pte``
