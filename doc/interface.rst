@@ -1397,8 +1397,8 @@ Walk results
 The 16 MSHRs are the holders of the slice node. A request counts as sent when the
 walker pool accepts it, and the result is checked in the cycle it reaches the MSHR.
 The check uses the MSHR's page and context with the first-stage size, its NAPOT form
-and the global bit of the result. A fault or rewalk has no leaf and is tested as a non-global 512 GiB
-translation of its context. A covered result, or one that the pool returns with
+and the global bit of the result. A fault or rewalk has no leaf and is tested with the
+request key of the MSHR (Epochs and descriptors). A covered result, or one that the pool returns with
 ``dropped`` set, is neither installed nor answered. The fill of a covered result
 writes neither array nor the duplicate tags, and the way it chose keeps its entry.
 Only the replacement pointer of the set moves. The MSHR keeps its waiters and sends
@@ -1518,7 +1518,8 @@ the holder's request. The key holds the request's ``virt``, VMID, ASID and page
 number, is neither global nor NAPOT, and takes the widest first-stage leaf that the
 request's modes allow: 1 GiB for an Sv39 first stage and for a G-stage-only request
 over Sv39x4, and 512 GiB otherwise, so every leaf that the request can return lies
-inside the key's range. When the replaced descriptor covers the key, the request counts as covered from the
+inside the key's range, and a fault or rewalk at a slice is tested with the same key.
+When the replaced descriptor covers the key, the request counts as covered from the
 cycle after the overwrite, and a result checked in that cycle is dropped too. In the
 overwrite cycle the descriptor is still stored and is tested against the result as
 usual. A holder that sends in the overwrite cycle or the cycle after it is not

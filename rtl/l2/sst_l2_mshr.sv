@@ -156,24 +156,28 @@ module sst_l2_mshr
   // The MSHR's own fields are read in the response cycle and held with the
   // result, so the check and the fill start from flops. They cannot change in
   // between, because an MSHR with a walk out is busy. A fault or rewalk
-  // carries no usable leaf, so it is tested as a non-global 512 GiB
-  // translation, the widest key its context can have.
+  // carries no usable leaf, so it is tested with the request key, the same
+  // key that an overwritten descriptor is tested against.
   sst_ctx_t       response_ctx;
   sst_leaf_t      response_leaf;
   logic           response_usable;
+  sst_cover_key_t response_request_key;
   sst_cover_key_t response_key;
   sst_cover_key_t result_key_q;
 
   assign response_ctx = ctx_q[response_id];
   assign response_leaf = pool_slice_rsp.result.leaf;
   assign response_usable = !pool_slice_rsp.rewalk && (pool_slice_rsp.result.fault == FAULT_NONE);
-  assign response_key.virt = response_ctx.virt;
-  assign response_key.vmid = response_ctx.vmid;
-  assign response_key.asid = response_ctx.asid;
-  assign response_key.vpn = vpn_q[response_id];
-  assign response_key.is_global = response_usable && response_leaf.s1_perm.g;
-  assign response_key.s1_level = response_usable ? response_leaf.s1_level : LEVEL_512G;
-  assign response_key.s1_napot = response_usable && response_leaf.s1_napot;
+  assign response_request_key = holder_key[response_id];
+
+  always_comb begin
+    response_key = response_request_key;
+    if (response_usable) begin
+      response_key.is_global = response_leaf.s1_perm.g;
+      response_key.s1_level  = response_leaf.s1_level;
+      response_key.s1_napot  = response_leaf.s1_napot;
+    end
+  end
 
   // kept apart from the duplicate-tag fill copy
   (* keep *)

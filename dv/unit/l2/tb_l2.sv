@@ -571,20 +571,19 @@ module tb_l2
     endcase
   endfunction
 
-  // A fault or rewalk has no leaf and is tested as a non-global 512 GiB page.
+  // A fault or rewalk has no leaf and is tested as the walk request itself.
   function automatic bit result_covered(sst_fence_t fence, sst_ctx_t ctx, logic [VPN_W-1:0] vpn,
                                         sst_walk_rsp_t result);
-    bit usable;
-    usable = !result.rewalk && result.result.fault == FAULT_NONE;
+    if (result.rewalk || result.result.fault != FAULT_NONE) return request_covered(fence, ctx, vpn);
     return model_covers(
         fence,
         ctx.virt,
         ctx.vmid,
         ctx.asid,
-        usable && result.result.leaf.s1_perm.g,
+        result.result.leaf.s1_perm.g,
         vpn,
-        usable ? int'(result.result.leaf.s1_level) : 3,
-        usable && result.result.leaf.s1_napot
+        int'(result.result.leaf.s1_level),
+        result.result.leaf.s1_napot
     );
   endfunction
 
