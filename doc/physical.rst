@@ -154,22 +154,30 @@ as shares of the period. The maximum is the share used outside the unit, and
 the minimum the earliest change after the edge (input) or the receiver's hold
 need (output). A later line of ``syn/sst.sdc`` overrides an earlier one.
 
-=============================================  =======  =======  =======  =======  ==========================================
-Ports                                          In max   In min   Out max  Out min  Path
-=============================================  =======  =======  =======  =======  ==========================================
-unit ports (``cfg*``, ``regs_*``, ``ring_*``,  30 %     1.5 %    70 %     0 %      flop to flop between units
+=====================================================  =======  =======  =======  =======  ==========================================
+Ports                                                  In max   In min   Out max  Out min  Path
+=====================================================  =======  =======  =======  =======  ==========================================
+unit ports (``cfg*``, ``regs_*``, ``ring_*``,          30 %     1.5 %    70 %     0 %      flop to flop between units
 ``slice_*``, ``pool_*``, ``axi_*``, ...)
-``rst_n`` of a unit                            30 %     1.5 %    n/a      n/a      from the reset synchronizer flop
-``xbar_slice_*``, ``xbar_l1_req_ready``        75 %     1.5 %    25 %     0 %      L1 30 %, crossbar 45 %, slice 25 %
-``xbar_l1_land*``                              65 %     1.5 %    35 %     0 %      slice 30 %, crossbar 35 %, L1 35 %
-``pool_axi_mark``                              65 %     1.5 %    35 %     0 %      ring 30 %, pool 35 %, port 35 %
-``core_*``, ``*_core_*``                       30 %     5 %      30 %     0 %      block port from or to a core flop
-``m_axi_*``, ``s_apb_*``                       50 %     5 %      50 %     2 %      block port across an interconnect
-``fault_irq``                                  n/a      n/a      50 %     0 %      block port to the interrupt controller
-=============================================  =======  =======  =======  =======  ==========================================
+``rst_n`` of a unit                                    30 %     1.5 %    n/a      n/a      from the reset synchronizer flop
+``table_*``                                            30 %     1.5 %    n/a      n/a      from a fence-table flop in the top
+``table_l1_desc_arrive``, ``table_l1_desc_overwrite``  40 %     1.5 %    n/a      n/a      ring 30 %, top decode 10 %, L1 60 %
+``xbar_slice_*``, ``xbar_l1_req_ready``                75 %     1.5 %    25 %     0 %      L1 30 %, crossbar 45 %, slice 25 %
+``xbar_l1_land*``                                      65 %     1.5 %    35 %     0 %      slice 30 %, crossbar 35 %, L1 35 %
+``pool_axi_mark``                                      65 %     1.5 %    35 %     0 %      ring 30 %, pool 35 %, port 35 %
+``core_*``, ``*_core_*``                               30 %     5 %      30 %     0 %      block port from or to a core flop
+``m_axi_*``, ``s_apb_*``                               50 %     5 %      50 %     2 %      block port across an interconnect
+``fault_irq``                                          n/a      n/a      50 %     0 %      block port to the interrupt controller
+=====================================================  =======  =======  =======  =======  ==========================================
 
 The block port ``rst_n`` is untimed, but a unit's ``rst_n`` comes from the
 reset synchronizer flop, so its release is timed for recovery and removal.
+
+The fence table shared by the two L1s of a core sits in the top. The L1
+receives its active bits, descriptors and evicted descriptor
+(``table_l1_desc_active``, ``table_l1_desc_fence``, ``table_l1_desc_evict``)
+from the table's flops. The arrival and overwrite bits are decoded in the top
+from the ring message in the cycle it reaches the node of the L1 pair.
 
 A unit port is driven or received by a flop on the unit's own clock tree, so a
 unit laid out alone measures its port delays from the clock arrival at its
@@ -242,23 +250,24 @@ the result, cannot be copied. The superpage banks see their fill entry at
 Every path through the bank fits the period. The tightest is ``compare_vpn``
 to ``hit`` (10 %, 1,104.6 ps in the bank and 35 %, 270 ps to spare), and
 ``fill_entry`` to ``fill_way_used`` takes 20 %, 710.7 ps and 10 % (1,039 ps
-to spare), before the 75 ps allowance at each end. Minimum delays are 1.5 %
-in and 0 % out, because no bank input changes earlier than 43.2 ps at the
-fast corner, and ``fill_way_used`` keeps the 1 % with which the bank runs
-were made. The scan outputs carry 30 %, because the routed 4 KiB bank meets
-a 5 % share with 680.8 ps to spare at WC (``report_checks`` run by hand on
-the result of ``make pnr-bank``), which leaves the bank 55.8 ps and the
-core's capture flops the rest.
+to spare), before the 75 ps allowance at each end. Bank inputs take a 1.5 %
+minimum delay, because none changes earlier than 43.2 ps at the fast corner.
+Bank outputs hold for 1.5 % (1 % for ``fill_way_used``), the input minimum
+of the slice core, so both sides of the boundary cover the skew allowance.
+The scan outputs carry 30 %, because the routed 4 KiB bank meets a 5 % share
+with 680.8 ps to spare at WC (``report_checks`` run by hand on the result of
+``make pnr-bank``), which leaves the bank 55.8 ps and the core's capture
+flops the rest.
 
 The slice core's bank ports (``slice_bank_*`` and ``bank_slice_*``) take
 the rest of the period left by the bank port budgets. A core output must
 reach the bank by the bank input's share (85 % output delay for
 ``slice_bank_read_*``), and a core input arrives when the bank output's share
 is left (65 % for ``bank_slice_hit``). Outputs hold for the bank's 1.5 %
-input minimum, and inputs change no earlier than 1.5 % (1 % for the fill
-way). These ports take no skew allowance, because the bank's run already
-widened its port delays by 75 ps, which covers the skew between the two ends
-of a path that crosses the boundary once.
+input minimum, and inputs take the 1.5 % (1 % for the fill way) for which
+every bank holds its outputs. These ports take no skew allowance, because
+the bank's run widened its port delays by 75 ps, which covers the skew
+between the two ends of a path that crosses the boundary once.
 
 Four shares were moved 5 % towards the bank after the third slice core run,
 which missed them at WC (``pnr-slice``), and after the bank's compare and
