@@ -18,12 +18,15 @@ are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
-Every layout in this document was made from the release 1.0 RTL, before
-Svnapot, Svpbmt and the descriptor table shared by the two L1s of a core, and
-none has been run again on the present RTL. The slice-core run is older still,
-because it predates the reserved fence kind's exclusion from the walk epoch of
-its ring node. The unit synthesis figures (``synth-<unit>``) are from the
-present RTL.
+The register block (run 4), the L1 (run 5) and the 2 MiB bank (run 3) were
+laid out from the present RTL and constraints. The other layouts were made
+from the release 1.0 RTL, before Svnapot, Svpbmt, the descriptor table shared
+by the two L1s of a core and the request-key test of an overwritten
+descriptor, so the walker pool and the slice core are timed on the present
+RTL before placement only, and the 4 KiB bank run predates the 1.5 % hold of
+its outputs. The slice-core run also predates the reserved fence kind's
+exclusion from the walk epoch of its ring node. The unit synthesis figures
+(``synth-<unit>``) are from the present RTL.
 
 The settings shared by every unit are given below.
 
@@ -303,14 +306,14 @@ section 7.
 ======  ================  ===========  ==========  =============  ==========  ==============
 Unit    Floorplan         Core margin  Pin layers  Die (um)       Core util.  Target
 ======  ================  ===========  ==========  =============  ==========  ==============
-regs    40 % utilization  2 um         M4 and M5   57.9 x 57.9    45.1 %      ``pnr-regs``
+regs    40 % utilization  2 um         M4 and M5   57.8 x 57.8    45.6 %      ``pnr-regs``
 ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``pnr-ring``
 axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
-l1      40 % utilization  2 um         M4 and M5   109.1 x 109.1  44.5 %      ``pnr-l1``
+l1      40 % utilization  2 um         M4 and M5   106.7 x 106.7  45.6 %      ``pnr-l1``
 pool    40 % utilization  2 um         M4 and M5   126.7 x 126.7  42.2 %      ``pnr-pool``
 bank    40 % utilization  4 um         M4 and M5   182.1 x 182.1  41.3 %      ``pnr-bank``
-bank2m  40 % utilization  4 um         M4 and M5   103.7 x 103.7  41.8 %      ``pnr-bank2m``
+bank2m  40 % utilization  4 um         M4 and M5   104.1 x 104.1  42.4 %      ``pnr-bank2m``
 slice   40 % utilization  4 um         M4 and M5   177.4 x 177.4  43.0 %      ``pnr-slice``
 ======  ================  ===========  ==========  =============  ==========  ==============
 
@@ -459,22 +462,22 @@ no router violation.
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
 Unit    Run  Corner  Cells   Area (um2)  Setup   Setup TNS  Hold   Hold TNS  Recovery  Removal  Flow time  Peak memory  Target
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
-regs    3    WC      9,386   1,304.1     416.7   0.0        55.4   0.0       1,252.9   63.7     471 s      6.3 GB       ``pnr-regs``
-regs    3    BC      9,386   1,304.1     558.1   0.0        6.0    0.0       1,480.6   8.9      471 s      6.3 GB       ``pnr-regs``
+regs    4    WC      9,417   1,309.4     410.6   0.0        59.9    0.0       1,295.0   59.9     757 s      3.8 GB       ``pnr-regs``
+regs    4    BC      9,417   1,309.4     550.4   0.0        6.1     0.0       1,501.8   12.3     757 s      3.8 GB       ``pnr-regs``
 ring    2    WC      6,668   837.5       423.2   0.0        65.3   0.0       1,199.7   94.6     3,673 s    3.1 GB       ``pnr-ring``
 ring    2    BC      6,668   837.5       564.7   0.0        2.3    0.0       1,439.4   19.9     3,673 s    3.1 GB       ``pnr-ring``
 axi     3    WC      12,371  1,769.6     329.1   0.0        59.0   0.0       1,420.8   82.1     6,944 s    4.3 GB       ``pnr-axi``
 axi     3    BC      12,371  1,769.6     543.8   0.0        3.2    0.0       1,564.0   10.7     6,944 s    4.3 GB       ``pnr-axi``
 xbar    6    WC      20,554  1,933.5     49.9    0.0        98.5   0.0       1,486.2   98.5     2,168 s    13.6 GB      ``pnr-xbar``
 xbar    6    BC      20,554  1,933.5     363.1   0.0        6.1    0.0       1,586.6   24.5     2,168 s    13.6 GB      ``pnr-xbar``
-l1      4    WC      34,581  4,896.6     93.7    0.0        68.5   0.0       1,106.9   88.8     1,526 s    12.2 GB      ``pnr-l1``
-l1      4    BC      34,581  4,896.6     318.0   0.0        11.3   0.0       1,430.0   15.3     1,526 s    12.2 GB      ``pnr-l1``
+l1      5    WC      37,208  4,782.6     65.6    0.0        68.5    0.0       1,157.5   84.0     2,711 s    12.5 GB      ``pnr-l1``
+l1      5    BC      37,208  4,782.6     326.0   0.0        11.8    0.0       1,433.7   17.3     2,711 s    12.5 GB      ``pnr-l1``
 pool    4    WC      40,996  6,326.5     123.1   0.0        51.1   0.0       1,276.1   78.8     2,290 s    15.7 GB      ``pnr-pool``
 pool    4    BC      40,996  6,326.5     448.8   0.0        2.6    0.0       1,482.9   19.5     2,290 s    15.7 GB      ``pnr-pool``
 bank    4    WC      48,558  12,481.8    14.4    0.0        77.6   0.0       1,012.6   80.1     3,911 s    18.7 GB      ``pnr-bank``
 bank    4    BC      48,558  12,481.8    320.4   0.0        6.7    0.0       1,319.7   14.3     3,911 s    18.7 GB      ``pnr-bank``
-bank2m  2    WC      19,895  3,817.0     165.2   0.0        78.7   0.0       1,295.5   99.8     1,113 s    8.5 GB       ``pnr-bank2m``
-bank2m  2    BC      19,895  3,817.0     313.9   0.0        9.3    0.0       1,469.5   24.3     1,113 s    8.5 GB       ``pnr-bank2m``
+bank2m  3    WC      20,810  3,903.2     177.9   0.0        66.0    0.0       1,101.0   77.4     2,323 s    7.5 GB       ``pnr-bank2m``
+bank2m  3    BC      20,810  3,903.2     327.4   0.0        10.4    0.0       1,406.5   17.0     2,323 s    7.5 GB       ``pnr-bank2m``
 slice   3    WC      45,834  12,324.6    7.4     0.0        54.8   0.0       1,075.8   71.1     4,050 s    18.3 GB      ``pnr-ports-slice``
 slice   3    BC      45,834  12,324.6    133.8   0.0        8.5    0.0       1,370.9   12.8     4,050 s    18.3 GB      ``pnr-ports-slice``
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
@@ -487,8 +490,9 @@ TNS) on 208 endpoints, every one on a path that crosses a bank boundary
 (``hit_entry``, ``hit_covered``, ``inval_clear_hits`` and ``fill_cancel``).
 Flow time is the sum of the flow's step times on a shared machine, with two
 to six threads.
-The register block's run 3 and the L1's and the pool's run 4 were full runs
-on an otherwise idle machine with eight threads.
+The register block's run 4 and the 2 MiB bank's run 3 ran with four
+threads and the L1's run 5 with six, on a machine shared with simulation and
+synthesis.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on

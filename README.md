@@ -176,6 +176,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walks with a read outstanding at every fence request | at most 64 cycles from the request | worst 55 | `top-default-ring_bound_all_cores` |
 | By-ASID shootdown, same case | at most 300 cycles from the request | worst 181 | `top-default-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
+| Nested 24-read loads of a core alone in its domain while core 0 fences back to back with fences that cannot cover them (a VMID with no VM, a host ASID, all host VS-stage), 3,000 cycles per kind | every load completes, fences within 64 cycles | 7 loads per stream of each kind, worst load 375 cycles (375 with no fences), 189 fences per stream, worst acknowledgment 15 | `top-default-ring_uncovered_fence_stream` |
 | Address fence with every AXI channel stalled and 8 walks outstanding | at most 64 cycles | worst 16 | `top-default-ring_axi_stall_fence` |
 | Fences of the reserved kind (code 7), alone, from every core at once and among other kinds under traffic | 64 cycles (as the address types), nothing removed | worst 50 cycles over 335 fences, every translation the reference model keeps still hit | `top-default-ring_reserved_kind` |
 | Shootdowns with A/D writes in flight, write responses within 5 cycles | 64 and 300 cycles | worst 16 (address and VM-scoped), 138 (ASID) | `top-default-ring_ad_write_slow_response` |
@@ -203,7 +204,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 151794 cells, 18174.2 um2; setup in2reg 814.3, reg2reg 1504.4, reg2out 928.0, in2out 229.5 (missed, see section 5); hold WC 80.1, BC 37.1 | `synth-xbar` |
 | Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 69222 cells, 9370.6 um2, 9,162 flops before mapping (10,316 in release 1.0); setup in2reg 274.5, reg2reg 645.3, reg2out 283.7; hold WC 69.8, BC 36.2 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 190097 cells, 28304.2 um2; setup in2reg 621.3, reg2reg 612.9, reg2out 595.1, in2out 358.8; hold WC 25.7, BC 30.4 | `synth-pool` |
-| Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 293435 cells, 50761.6 um2, 112 macros, 23,976 flops; setup in2reg 420.8, reg2reg 704.7, reg2out 590.2; hold WC 24.4, BC 7.5 | `synth-slice` |
+| Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
 | Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 86853 cells, 14724.1 um2, 25,858 flops (the 16 fence tables of the L1 pairs and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 749.7; hold WC 46.3, BC 30.8 | `synth-top` |
 | Flops of one core's two L1s and their fence descriptors | - | 19,940 (2 x 9,162 in the L1s, 1,616 in the shared table) against 20,632 in release 1.0 (2 x 10,316), 692 fewer; the shared table saves 1,616 and the new entry fields add 462 per L1 | `synth-l1`, `synth-top` |
 | Flat netlist of the small build | - | 1,007,696 cells, 129,984 flops, 112 macros; 51 min, 4.0 GB peak | `netlist-synth` |
@@ -247,23 +248,24 @@ the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in
 
 | Unit | Run | Size | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
-| regs | 3 | full | 9386 | 1304.1 | 416.7 | 55.4 | 558.1 | 6.0 | 0 | passed | `pnr-regs` |
+| regs | 4 | full | 9417 | 1309.4 | 410.6 | 59.9 | 550.4 | 6.1 | 0 | passed | `pnr-regs` |
 | axi | 3 | full | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
 | ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
 | xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
 | pool | 4 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 40996 | 6326.5 | 123.1 | 51.1 | 448.8 | 2.6 | 0 | passed | `pnr-pool` |
-| l1 | 4 | one slice port, 12 entries | 34581 | 4896.6 | 93.7 | 68.5 | 318.0 | 11.3 | 0 | passed | `pnr-l1` |
+| l1 | 5 | one slice port, 12 entries | 37208 | 4782.6 | 65.6 | 68.5 | 326.0 | 11.8 | 0 | passed | `pnr-l1` |
 | bank | 4 | 4 KiB bank, 4 context-table entries, 24 macros | 48558 | 12481.8 | 14.4 | 77.6 | 320.4 | 6.7 | 0 | passed | `pnr-bank` |
-| bank2m | 2 | 2 MiB bank, full size, 16 macros | 19895 | 3817.0 | 165.2 | 78.7 | 313.9 | 9.3 | 0 | passed | `pnr-bank2m` |
+| bank2m | 3 | 2 MiB bank, full size, 16 macros | 20810 | 3903.2 | 177.9 | 66.0 | 327.4 | 10.4 | 0 | passed | `pnr-bank2m` |
 | slice | 3 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 45834 | 12324.6 | 7.4 | 54.8 | 133.8 | 8.5 | 0 | passed, re-timed against the bank shares moved after this run (`pnr-ports-slice`); its own sign-off against the earlier shares missed setup at WC by 102.6 ps on four bank-boundary ports | `pnr-slice`, `pnr-ports-slice` |
 
 ## 5. Known issues
 
 This is release 1.0 with Svnapot, Svpbmt and the shared L1 descriptor table
-added, which are not yet laid out or released, and the ID register reads
+added, which are not yet fully laid out or released, and the ID register reads
 0x53540100 (version 0x0100).
-No data corruption or hang is known, and no failing test is listed in
-`dv/tests/known_failures.txt`. The limits and misses that remain are listed
+No data corruption is known, and no failing test is listed in
+`dv/tests/known_failures.txt`. No request waits without bound except under a
+fence stream that may cover it (the fence-stream item below). The limits and misses that remain are listed
 below, each with its reason.
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
@@ -273,8 +275,9 @@ below, each with its reason.
 - Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
-- Every layout of section 4 was made from the release 1.0 RTL, before Svnapot, Svpbmt and the shared L1 descriptor table, and none has been run again on the present RTL, so the present L1, walker pool, memory port, register block and slice are timed before placement only (`synth-<unit>`). The slice-core layout is older still, because it predates the reserved fence kind's exclusion from its walk epoch.
+- The walker pool, the slice core and the 4 KiB bank have not been laid out on the present RTL and constraints, because a layout of each takes 40 to 70 minutes and 16 to 20 GB (a 4 KiB bank run was stopped by the machine's memory limit in detailed routing), so the pool and slice core are timed before placement only (`synth-pool` figures predate the request-key test, `synth-slice` does not), and the 4 KiB bank's standing layout holds its outputs for 0 % rather than the 1.5 % the slice core now assumes. The register block, L1 and 2 MiB bank are laid out on the present RTL (section 4). The slice-core layout also predates the reserved fence kind's exclusion from its walk epoch.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
+- `synth-top` has not been run on the present RTL, because it needs the timing model of every unit's own run and writing the L1's alone took over an hour, so its row predates the fence table's evicted-descriptor register and the crossed arrival path through the top is timed only by the L1's port budget (`synth-l1`) and the ring's output budget.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate, and they have not been run on the Svnapot and Svpbmt RTL, which the next release's netlist runs will cover.
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
@@ -283,13 +286,14 @@ below, each with its reason.
 - The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
 - Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but the 27 runs added since have not been run on further seeds.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
-- When an issuer fences again, every request still watching its retired descriptor is dropped, covered or not, because that is the specified storage rule, which causes extra walks under heavy fencing.
+- A fence stream of a request's own address space still drops it on every overwrite of a watched descriptor, because an overwritten descriptor is tested against the request's widest possible leaf (1 GiB for Sv39 and Sv39x4, 512 GiB otherwise) and its context, not against the result, so a load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, or addresses in the same 1 GiB or 512 GiB range) completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase).
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
 - The slice's macros have `wmask_in` tied high, because one mask bit would reach 58 to 170 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns (about 2,200 um2 with the 162-bit entry of release 1.0; the present 170-bit entry pads less and was not measured).
 - Every slice done takes one more cycle (address 3 or 4 cycles, ASID 129 or 130), because the duplicate tags are read in the cycle after the read slot is chosen.
 - Every walk access takes one more cycle, because the memory port registers R and B, and a stalled AW or W holds back later writes, because the AW and W of one write are presented together.
 - A guest page-table page that is writable with D clear never enters the guest page-table page cache.
 - Redundant guards hide each other's loss from the unit tests: the walker pool's two walk-cache insert guards (walk marking and the epoch check), the L1's same-cycle fill check and drain drop, and the L1 slow-miss fill's in-place rewrite and overlap clearing.
+- The walker unit test's general done monitor accepts a late pool done while any write is held; only its directed drain cases and the pool checker's `a_done_unless_held` require a held write of a walk that the late issuer's message marked, and that assertion restates the pool's own hold logic except for the arrival-cycle write.
 - The walker unit test's offer model does not model a walk-request ready lost to a walker whose two IDs both drain, because it follows the design's offer while any walker has accesses on both IDs, so a directed drain test checks that no ready is offered then.
 - The walker unit test sees only the memory port's one error bit and runs only the default build's 4 slices and 8 walkers, so a drained read answered with SLVERR or DECERR is checked only at the top level (`axi_drain_errors`) and in the memory port's unit test, and the pool's ready offer with one slice or two walkers only at the top level.
 - `slice_walk_result_in_arrival_cycle` and `slice_row_collision` cannot force the exact same-cycle fill and same-row cases, because the top level cannot see which entry or row a slice reads, so those cases are covered in `unit-l2`.
