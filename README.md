@@ -202,11 +202,11 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 151794 cells, 18174.2 um2; setup in2reg 814.3, reg2reg 1504.4, reg2out 928.0, in2out 229.5 (missed, see section 5); hold WC 80.1, BC 37.1 | `synth-xbar` |
-| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 69222 cells, 9370.6 um2, 9,162 flops before mapping (10,316 in release 1.0); setup in2reg 274.5, reg2reg 645.3, reg2out 283.7; hold WC 69.8, BC 36.2 | `synth-l1` |
+| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 69736 cells, 9419.8 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 304.8, reg2reg 629.8, reg2out 297.0; every input but `rst_n` has a delay; hold WC 69.8, BC 36.5 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 190097 cells, 28304.2 um2; setup in2reg 621.3, reg2reg 612.9, reg2out 595.1, in2out 358.8; hold WC 25.7, BC 30.4 | `synth-pool` |
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
 | Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 86853 cells, 14724.1 um2, 25,858 flops (the 16 fence tables of the L1 pairs and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 749.7; hold WC 46.3, BC 30.8 | `synth-top` |
-| Flops of one core's two L1s and their fence descriptors | - | 19,940 (2 x 9,162 in the L1s, 1,616 in the shared table) against 20,632 in release 1.0 (2 x 10,316), 692 fewer; the shared table saves 1,616 and the new entry fields add 462 per L1 | `synth-l1`, `synth-top` |
+| Flops of one core's two L1s and their fence descriptors | - | 19,940 (2 x 9,162 in the L1s, 1,616 in the shared table) against 20,632 in release 1.0 (2 x 10,316), 692 fewer; the shared table saves 1,616 and the new entry fields add 462 per L1. Measured before the evicted-descriptor register: the L1 now holds 9,166 (`synth-l1`) and the table's 99-bit register is not yet counted by a `synth-top` run | `synth-l1`, `synth-top` |
 | Flat netlist of the small build | - | 1,007,696 cells, 129,984 flops, 112 macros; 51 min, 4.0 GB peak | `netlist-synth` |
 | Cell models of the netlist | - | 46 cell types agree with the stock ASAP7 models on random inputs | `netlist-cells` |
 | Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,586 lookups accepted) | `netlist-test` |
@@ -272,9 +272,9 @@ below, each with its reason.
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused, for every memory type of the table page (`pbmt_ad_write_bound` holds IO write responses for 80 cycles).
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 3) and 5.5 ps (`pnr-axi`).
 - `synth-xbar` misses the 250 ps setup margin on the in2out path from an L1 request valid to a slice request valid, with 229.5 ps (release 1.0: 336.7 ps), because ABC maps the OR over every L1's request as five OR5 gates in series now that the package's request and completion types are wider, although the crossbar RTL is unchanged. Three runs were made (ABC delay targets of 2,500, 2,000 and 800 ps), and the best gave 242.8 ps (`make synth-xbar SYN_ABC_DELAY_xbar=800`), so the margin is not met before placement and the crossbar was not laid out again.
-- Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
+- Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`, before the 99-bit evicted-descriptor register of each table and the 4 flops it adds to each L1), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
-- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 280.2 ps) are timed before placement only.
+- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
 - The walker pool, the slice core and the 4 KiB bank have not been laid out on the present RTL and constraints, because a layout of each takes 40 to 70 minutes and 16 to 20 GB (a 4 KiB bank run was stopped by the machine's memory limit in detailed routing), so the pool and slice core are timed before placement only (`synth-pool` figures predate the request-key test, `synth-slice` does not), and the 4 KiB bank's standing layout holds its outputs for 0 % rather than the 1.5 % the slice core now assumes. The register block, L1 and 2 MiB bank are laid out on the present RTL (section 4). The slice-core layout also predates the reserved fence kind's exclusion from its walk epoch.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `synth-top` has not been run on the present RTL, because it needs the timing model of every unit's own run and writing the L1's alone took over an hour, so its row predates the fence table's evicted-descriptor register and the crossed arrival path through the top is timed only by the L1's port budget (`synth-l1`) and the ring's output budget.
