@@ -110,9 +110,9 @@ make ci
 ```
 
 `make ci` runs Verilator and slang lint and Yosys elaboration of three
-builds, the 14 unit tests, 164 top-level runs on three builds, the five
-formal proofs, the two Spike replays, the 69 mutant rows and the coverage
-check, 264 checks. Each check leaves its wall and CPU seconds in
+builds, the 14 unit tests, 166 top-level runs on three builds, the five
+formal proofs, the two Spike replays, the 72 mutant rows and the coverage
+check, 269 checks. Each check leaves its wall and CPU seconds in
 `$(BUILD)/cpu/<check>`. `.ci/run` installs what is missing (ccache, GNU
 time, the RISC-V compiler and the device-tree compiler among it), runs
 `make ci` in `build/ci` with one job per core, and prints the tally, with
@@ -192,12 +192,12 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Acknowledgment, two issuers, two slices, nodes done within 3 cycles, PDR | 64 cycles | proved within 9 cycles, one cycle after the last done and lap end | `formal-ring_ack` |
 | Acknowledgment by fence type, slice sweep done within 130 cycles | 64 and 300 cycles | proved at 135 and 139 cycles by ASID, 9 and 13 for every other type (two and four issuers) | `formal-ring_asid`, `formal-ring_four` |
 | Acknowledgment, four issuers, any done latency | - | proved: every node visited and the lap ended within a fixed bound, acknowledgment one cycle after the later of the last done and the lap end | `formal-ring_any_done` |
-| Line coverage of the shipped RTL | 90 % | 99.3 % (1,852 of 1,865) | `make coverage` |
-| Branch coverage of the shipped RTL | 90 % | 99.8 % (619 of 620) | `make coverage` |
-| Test-plan cover points | every point hit | 135 of 135 | `make coverage` |
-| Mutants | 30 rows, at most two waived | 69 of 69 killed, none waived (29 control, 40 data) | `make mutants` (`mutant-<id>`) |
+| Line coverage of the shipped RTL | 90 % | 99.3 % (1,864 of 1,877) | `make coverage` |
+| Branch coverage of the shipped RTL | 90 % | 99.8 % (625 of 626) | `make coverage` |
+| Test-plan cover points | every point hit | 137 of 137 | `make coverage` |
+| Mutants | 30 rows, at most two waived | 72 of 72 killed, none waived (31 control, 41 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 1,824 touches (675 translated, 1,149 trapped), Svnapot and Svpbmt in both stages included, with no mismatch; 118 of 118 PTE and NAPOT-region read-backs matched | `make spike` |
-| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine shared with unit synthesis runs: 264 passed, 0 failed; `make ci` 1,598 s wall, 10,340 CPU s | `.ci/run` |
+| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 269 passed, 0 failed; `make ci` 1,302 s wall, 10,207 CPU s | `.ci/run` |
 | Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7108 cells, 1103.5 um2; setup in2reg 886.5, reg2reg 1898.0, reg2out 602.1; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
@@ -284,7 +284,7 @@ below, each with its reason.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because the slices3 build was folded into odd to save one top-level build, so two slices run only in the crossbar, ring and register unit benches.
 - The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
-- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but the 27 runs added since have not been run on further seeds.
+- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the 29 runs added since only seven small-build runs of the fence-stream change (`ring_uncovered_fence_stream`, `os_nested`, `os_host`, `ring_walk_result_after_retire`, `ring_walk_cache_insert_race`, `slice_walk_result_in_arrival_cycle`, `ring_resend_same_page`) were run on two further seeds (9101 and 9102, `TOP_SEED`), and all 14 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
 - A fence stream of a request's own address space still drops it on every overwrite of a watched descriptor, because an overwritten descriptor is tested against the request's widest possible leaf (1 GiB for Sv39 and Sv39x4, 512 GiB otherwise) and its context, not against the result, so a load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, or addresses in the same 1 GiB or 512 GiB range) completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase).
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
