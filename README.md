@@ -244,7 +244,9 @@ bank and its core without banks at reduced sizes and its 2 MiB bank at full
 size. The configs are described in the physical design document
 (`doc/physical.rst`). The table below gives the run that stands for each
 unit. Every unit passes, the slice core as its routed run re-timed against
-the bank shares moved after it (`pnr-ports-slice`). Slacks are in ps and area in um2.
+the bank shares moved after it (`pnr-ports-slice`). The regs, l1 and bank2m
+rows are of the present RTL and constraints, and the others predate them
+(section 5). Slacks are in ps and area in um2.
 
 | Unit | Run | Size | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
