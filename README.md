@@ -277,6 +277,7 @@ below, each with its reason.
 - Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`, before the 99-bit evicted-descriptor register of each table and the 4 flops it adds to each L1), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
+- `pnr-pool` on the present RTL (run 5, first attempt, 8 threads) routes with 0 DRC and meets setup (WC 114.6, BC 428.6 ps) but misses hold at BC by 4.9 ps (-17.2 ps TNS, `slice_pool_walk` to a walk-context flop) and removal at BC by 3.9 ps (`rst_n` to an arbiter flop), so the pool row of section 4 stays run 4 of the release 1.0 RTL; a run with a larger hold margin is the next attempt.
 - The walker pool, the slice core and the 4 KiB bank have not been laid out on the present RTL and constraints, because a layout of each takes 40 to 70 minutes and 16 to 20 GB (a 4 KiB bank run was stopped by the machine's memory limit in detailed routing), so the pool and slice core are timed before placement only (`synth-pool` figures predate the request-key test, `synth-slice` does not), and the 4 KiB bank's standing layout holds its outputs for 0 % rather than the 1.5 % the slice core now assumes. The register block, L1 and 2 MiB bank are laid out on the present RTL (section 4). The slice-core layout also predates the reserved fence kind's exclusion from its walk epoch.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `synth-top` has not been run on the present RTL, because it needs the timing model of every unit's own run and writing the L1's alone took over an hour, so its row predates the fence table's evicted-descriptor register and the crossed arrival path through the top is timed only by the L1's port budget (`synth-l1`) and the ring's output budget.
