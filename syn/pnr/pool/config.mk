@@ -19,3 +19,11 @@ export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold repaired 10 ps past zero came out at -4.9 ps at BC after routing (walk
+# context input) and removal at -3.9 ps (arbiter reset), so hold is repaired
+# 25 ps past zero.
+export HOLD_SLACK_MARGIN  = 25
