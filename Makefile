@@ -98,9 +98,9 @@ slang_params     = $(addprefix -G ,$(BUILD_PARAMS_$(1)))
 UNITS       := common l1 l1_12 xbar l2 l2_core l2_bank walker axi ref ring epoch walk_cache regs
 UNIT_CHECKS := $(addprefix unit-,$(UNITS))
 
-# The checks at the reduced sizes of a layout are left plain, so coverage
-# counts the sizes of the builds only. unit-l1_12 predates this rule and stays
-# in the coverage set.
+# The slice core and 4 KiB bank checks at their layout sizes are left plain,
+# so coverage does not count them. unit-l1_12, at the 12 entries of the L1
+# layout, is instrumented like the other unit tests.
 UNCOVERED_UNITS   := l2_core l2_bank
 COVER_UNIT_CHECKS := $(addprefix unit-,$(filter-out $(UNCOVERED_UNITS),$(UNITS)))
 LINT_CHECKS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

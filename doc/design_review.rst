@@ -7,9 +7,9 @@ work. Each finding below is a concrete failing case. Rows R1 to R10 and S1 to
 S6 concern the base plan, and rows C1 to C4 the L1 slow-miss path, the RAM
 wrapper contract and the A/D writes of the memory port. Rows N1 to N4 concern
 Svnapot, Svpbmt and the descriptor table shared by the two L1s of a core,
-and were found by a review of that change alone. Row E1 was found by a
-top-level case after that change was built, and changed the descriptor
-storage rule of the specification. Every finding was
+and were found by a review of that change alone. Row E1 concerns fence
+streams that overwrite watched descriptors, and its fix is the
+specification's test of an overwritten descriptor. Every finding was
 confirmed, and the fix column describes the design as built. The last column
 names the make target or check that covers it (``top-*`` stands for every
 build the test runs on).

@@ -1032,7 +1032,7 @@ Every access is a single 8-byte beat at an 8-byte aligned address:
 ``AxLEN`` 0, ``AxSIZE`` 3, ``AxBURST`` INCR, ``AxPROT`` 001, ``AxQOS`` 0, ``WSTRB`` all ones and ``WLAST`` set. An exclusive read has
 ``ARLOCK`` set and must be answered EXOKAY. An exclusive write has ``AWLOCK``
 set and succeeds when answered EXOKAY. ``RREADY`` and ``BREADY`` are high
-outside reset.
+from edge 3 after reset (see Clock and reset).
 
 ``ARCACHE`` and ``AWCACHE`` follow the memory type of the page that the access
 touches, as listed below. The PTE reads and A/D writes of single-stage walks
@@ -1497,8 +1497,8 @@ Slice MSHR                         walk request            walk result at the MS
 Walk context                       G-stage table read      insert into a walk cache
 =================================  ======================  ==================================
 
-A descriptor is held from its arrival at the node until it has retired and every
-request sent before the retirement has returned. A result is dropped when a covering
+A descriptor is active from its arrival until its issuer's retire, and stays
+stored until that issuer's next recorded message replaces it. A result is dropped when a covering
 descriptor was active at the node at the send, arrived after the send, or arrives in
 the cycle of the check. An invalidation that arrives in the cycle a request is sent
 counts for that request. A node that drops a retired descriptor that a request still
@@ -1507,8 +1507,7 @@ key given below.
 
 Each node keeps one descriptor per issuer, because an issuer has one shootdown in
 flight. The two L1s of a core sit at one ring node and share one descriptor table,
-while each L1 keeps the watch sets, coverage tests and drops of its own miss entries. A descriptor is active from its arrival until the retire of its issuer, and a
-retired descriptor stays in place until the same issuer's next message arrives. Each
+while each L1 keeps the watch sets, coverage tests and drops of its own miss entries. Each
 holder keeps a watch set of descriptors: at the send it takes every active descriptor
 and any that arrives in that cycle, and every later arrival is added to it. A result
 is checked against the watched descriptors and the one arriving in the check cycle.

@@ -95,15 +95,17 @@ slice   ``sst_l2_slice_core``   125,817    slice 0 core without its banks, 8    
 The paths left out are timed at full size before placement only, by
 ``make synth-<unit>``. The slowest L1 entry path had 295.1 ps of WC setup
 slack after global routing at 12 entries (run 3), where the same kind of path
-had 73.1 ps at 48 (``pnr-l1``). Every path that crosses a bank's boundary is
-timed in each part only against its share of the budget (section 3.2).
+had 73.1 ps at 48 entries (``pnr-l1`` run 1, made with 48 entries). Every path
+that crosses a bank's boundary is timed in each part only against its share
+of the budget (section 3.2).
 
 The ring is laid out reduced although it is under 40,000 cells, because at
 full size its detailed routing reached 9.3 GB a quarter into the first pass
 (``pnr-ring``).
 The L1's 48 entries and the pool's 160 walk-cache entries are flops that make
 up most of each unit (two thirds of the L1's 65,612 cells with one slice
-port), so they are reduced through ``N_ENTRIES`` and ``*_CACHE_ENTRIES``.
+port and 48 entries, ``pnr-l1`` run 1), so they are reduced through
+``N_ENTRIES`` and ``*_CACHE_ENTRIES``.
 
 The L2 slice synthesizes to 293,435 cells with 112 register-file macros
 (``synth-slice``). Counted per module before flattening, its four array banks
@@ -120,14 +122,14 @@ The core holds
 the lookup pipeline, the invalidation engine with its 40 duplicate-tag
 macros, the MSHRs and the context table.
 
-At 4 contexts the core still holds 84,238 cells, most of them in the MSHRs
-and the engine's per-issuer sweep compares, so ``MSHRS`` and ``ISSUERS``
-reduce the MSHRs (with their walk-epoch holders) and the fence issuers whose
+At 4 contexts most of the core's cells are in the MSHRs and the engine's
+per-issuer sweep compares, so ``MSHRS`` and ``ISSUERS`` reduce the MSHRs (with their walk-epoch holders) and the fence issuers whose
 descriptors the core keeps. A message of a higher issuer is ignored and its
 done bit tied low. The context table must keep more entries than the MSHRs
 and the compare stage can pin, hence 8 contexts. The core alone at this size
-maps to 37,439 cells after flattening (Yosys step of ``make synth-slice``),
-and to the module counts below before it.
+maps to 37,439 cells after flattening, and to the module counts below before
+it, by the Yosys script of ``make synth-slice`` (``syn/synth.tcl``) run by
+hand with ``sst_l2_slice_core`` as its top and these parameters.
 
 ============================  ======  =====  ======
 Module                        Cells   Flops  Macros
@@ -248,13 +250,14 @@ banks share one more copy (28 to 44 macro pins a bit), which has 1,874.1 ps
 of setup slack at the slow corner and 77.7 ps of hold at the fast corner
 (``synth-slice``, timed by hand). The fill cancel, the walk-epoch check of
 the result, cannot be copied. The superpage banks see their fill entry at
-265.3 ps and their fill valid at up to 819.8 ps.
+265.3 ps and their fill valid at up to 819.8 ps in the same timing.
 
 Every path through the bank fits the period. The tightest is ``compare_vpn``
 to ``hit`` (10 %, 1,104.6 ps in the bank and 35 %, 270 ps to spare), and
 ``fill_entry`` to ``fill_way_used`` takes 20 %, 710.7 ps and 10 % (1,039 ps
-to spare), before the 75 ps allowance at each end. Bank inputs take a 1.5 %
-minimum delay, because none changes earlier than 43.2 ps at the fast corner.
+to spare), before the 75 ps allowance at each end (``synth-slice``, timed by
+hand). Bank inputs take a 1.5 % minimum delay, because none changes earlier
+than 43.2 ps at the fast corner in the same timing.
 Bank outputs hold for 1.5 % (1 % for ``fill_way_used``), the input minimum
 of the slice core, so both sides of the boundary cover the skew allowance.
 The scan outputs carry 30 %, because the routed 4 KiB bank meets a 5 % share
@@ -272,15 +275,16 @@ every bank holds its outputs. These ports take no skew allowance, because
 the bank's run widened its port delays by 75 ps, which covers the skew
 between the two ends of a path that crosses the boundary once.
 
-Four shares were moved 5 % towards the bank after the third slice core run,
-which missed them at WC (``pnr-slice``), and after the bank's compare and
-select were shortened in the RTL. Re-timed against the moved shares with
-``make pnr-ports-slice``, the routed core of that run meets every path at
-both corners, with 7.4 ps of setup slack at WC on ``bank_slice_hit`` into
-the lookup response flops. The 4 KiB bank was laid out with the moved shares
-(run 4, ``pnr-bank``). The moves are listed below with the routed WC setup
-slack of each side on the port, the core's before and after the move and the
-bank's from its run with the moved share (``pnr-ports-bank``).
+Four bank ports give the slice core 5 % more than the budget rule above,
+because the routed slice core (run 3, ``pnr-slice``) misses setup at WC on
+them with the rule's shares, and the bank's compare and select fit the smaller share.
+Re-timed against these shares with ``make pnr-ports-slice``, that routed core
+meets every path at both corners, with 7.4 ps of setup slack at WC on
+``bank_slice_hit`` into the lookup response flops, and the 4 KiB bank is laid
+out with them (run 4, ``pnr-bank``). The shares by the rule (before) and the
+present ones (after) are listed below with the routed WC setup slack of each
+side on the port, the core's at both shares and the bank's at the present
+one (``pnr-ports-bank``).
 
 ==========================  ============  ===========  ===========  ==========  ===========
 Port (bank side)            Share before  Share after  Core before  Core after  Bank after
@@ -291,8 +295,8 @@ Port (bank side)            Share before  Share after  Core before  Core after  
 ``fill_cancel`` (in)        60 %          65 %         -86.4 ps     38.6 ps     75.4 ps
 ==========================  ============  ===========  ===========  ==========  ===========
 
-The 2 MiB bank has the same ports and budgets, and its run 2 was made with
-the moved shares and the shortened compare (``pnr-bank2m``).
+The 2 MiB bank has the same ports and budgets, with which its run 3 is laid
+out (``pnr-bank2m``).
 
 Floorplans
 ==========
@@ -318,20 +322,20 @@ slice   40 % utilization  4 um         M4 and M5   177.4 x 177.4  43.0 %      ``
 ======  ================  ===========  ==========  =============  ==========  ==============
 
 The ring's 1,241 signal pins fill
-about half of the 2,436 positions of its die.
+about half of the 2,436 positions of its die (``pnr-ring``).
 
 The crossbar's 7,499 signal pins (a request and two response lanes for every
 L1) set its die, and its core is under 10 % filled. The pins go on M4 and M6
 at the left and right and on M5 and M7 at the top and bottom
-(``IO_PLACER_H``, ``IO_PLACER_V``), 69 % of 10,812 positions, because the
-first run (``pnr-xbar``), with M4 and M5 only on a 200 um die (91 % used),
-outgrew the machine in detailed routing. The cells and hold buffers crowd
+(``IO_PLACER_H``, ``IO_PLACER_V``), 69 % of 10,812 positions (``pnr-xbar``),
+because with M4 and M5 alone a 200 um die has 91 % of its positions used and
+its detailed routing outgrows the machine. The cells and hold buffers crowd
 towards the pins, and at the stock density of 0.6 the router's violations
 were almost all on M2, so the cells are spread to a density of 0.30 with 4
 sites of padding in global and 2 in detailed placement (``PLACE_DENSITY``,
-``CELL_PAD_IN_SITES_*_PLACEMENT``). A router pass takes about 13 to 15
-minutes, so the router stops after 10 (``DETAILED_ROUTE_END_ITERATION``), and
-violations left then are a miss.
+``CELL_PAD_IN_SITES_*_PLACEMENT``). A router pass of the crossbar takes
+about 13 to 15 minutes (``pnr-xbar``), so the router stops after 10
+(``DETAILED_ROUTE_END_ITERATION``), and violations left then are a miss.
 
 The register-file macros are read through ``ADDITIONAL_LEFS`` and
 ``ADDITIONAL_LIBS`` and stand in rows 34 um tall whose 4 um channels are all
@@ -350,15 +354,15 @@ arguments (``-sink_clustering_enable -repair_clock_nets``). The slice core's
 20``, so that every macro gets its own leaf buffer within 20 um of its read
 and write clock pins. A cluster size of 1 splits the two pins of one macro
 and crashes CTS in this OpenROAD version. With the stock clustering, one
-leaf buffer drove four duplicate-tag macros over a 487 ps
-wire, and their read data started about 400 ps after the flops. On the
-placement of run 3, after the CTS step and with placement parasitics at WC,
+leaf buffer drove four duplicate-tag macros over a 487 ps wire (``pnr-slice``
+run 2, global-route report), and their read data started about 400 ps after
+the flops. On the placement of run 3, after the CTS step and with placement parasitics at WC,
 the macro clock pins arrive 368 to 658 ps after the clock port (median
 432 ps) against 474 ps at the reference flop, where the stock clustering
 gives up to 808 ps (OpenSTA run by hand on the CTS result of each setting).
 The one late macro keeps a long wire from its leaf buffer (215 ps in the
-routed run, 624 ps at the macro against 344 ps at the reference flop), and
-its read data sets the core's worst path to ``slice_bank_inval_clear_hits``.
+routed run 3 of ``pnr-slice``, 624 ps at the macro against 344 ps at the
+reference flop), and its read data sets the core's worst path to ``slice_bank_inval_clear_hits``.
 
 The clock tree and the margins by which the CTS and global-route steps
 repair setup and hold past zero are given below for each unit. The hold
@@ -371,7 +375,7 @@ Unit    Clock tree           Setup margin  Hold margin  Buffer cap
 regs    stock                0 ps          10 ps        20 %
 ring    stock                0 ps          10 ps        20 %
 axi     stock                0 ps          10 ps        20 %
-pool    stock                0 ps          10 ps        20 %
+pool    stock                0 ps          25 ps        20 %
 l1      stock                0 ps          20 ps        20 %
 bank    stock                20 ps         20 ps        20 %
 bank2m  stock                20 ps         20 ps        20 %
@@ -386,27 +390,31 @@ and 8.7 ps (``pnr-axi``), and the first 12-entry L1 run missed by 0.5 ps with
 it (``pnr-l1``), so the L1 repairs hold 20 ps past zero. The banks and the
 slice core repair setup 20 ps past zero, because the 4 KiB bank's global-route
 repair left 1.6 ps without a margin, and hold 20 ps, because the 4 KiB bank
-missed hold by 7.5 ps with 10 ps (``pnr-bank``). A positive margin has no
+missed hold by 7.5 ps with 10 ps (``pnr-bank``). The walker pool repairs hold
+25 ps past zero, because with 10 ps its routed run 5 missed hold at BC by
+4.9 ps and removal at BC by 3.9 ps (``pnr-pool``). A positive margin has no
 effect before CTS, so a run with a new margin can resume from an earlier run's
 placement.
 
 Every input-to-output path of the crossbar needs about 110 ps at BC for the
-port minimum delays, mostly from hold buffers (about 3,500). The routed
-extraction takes more hold slack on these paths than the estimate (5.6 ps
-short at BC with a 10 ps margin, 1.0 ps with 20 ps, ``pnr-xbar``), so the
-crossbar repairs hold 30 ps past zero, and setup only 25 ps to leave the hold
-repair room. At 30 ps the repair stops at its stock cap of 20 % of the
-instances, so ``repair_limit.tcl`` passes ``-max_buffer_percent 50`` to
-every ``repair_timing`` of the CTS and global-route steps. With these
-settings the CTS repair met 5,184 hold endpoints with 4,834 buffers, and the
-routed crossbar meets hold at BC by 6.1 ps (``pnr-xbar``, run 6).
+port minimum delays (a 37.5 ps input minimum and a 0 ps output minimum, each
+widened by the 75 ps allowance), mostly from hold buffers (3,516 in the CTS
+repair of ``pnr-xbar`` run 2). The routed extraction takes more hold slack on
+these paths than the estimate (5.6 ps short at BC with a 10 ps margin, 1.0 ps
+with 20 ps, ``pnr-xbar``), so the crossbar repairs hold 30 ps past zero, and
+setup only 25 ps to leave the hold repair room. At 30 ps the repair stops at
+its stock cap of 20 % of the instances, so ``repair_limit.tcl`` passes
+``-max_buffer_percent 50`` to every ``repair_timing`` of the CTS and
+global-route steps. With these settings the CTS repair met 5,184 hold
+endpoints with 4,834 buffers, and the routed crossbar meets hold at BC by
+6.1 ps (``pnr-xbar``, run 6).
 
 The clock trees below were measured with ``report_clock_latency`` over every
 register clock pin on the routed result, or for the full-size ring (run 1) on
 its global-route result with the placement estimate. The early and late
 columns give the reference flop's arrival for hold and for setup checks, and
 every figure is in ps. The L1 and pool rows are from run 3, because the
-clock trees of their fourth runs were not measured.
+clock trees of their standing runs (L1 run 5, pool run 4) were not measured.
 
 ====  ===  ======  ======  =======  ========  =======  ======  ======  =======  ========  =======  ============
 Unit  Run  WC min  WC max  WC skew  WC early  WC late  BC min  BC max  BC skew  BC early  BC late  Target
@@ -421,7 +429,7 @@ pool  3    220.2   262.6   42.4     233.5     250.1    138.4   169.4   31.1     
 
 Every flop lies within the allowance of the reference flop. The widest gap
 is 54.1 ps, from the early reference arrival to the latest flop of the
-full-size ring at WC.
+full-size ring at WC (``pnr-ring``, run 1).
 
 Pass criteria
 =============
@@ -496,17 +504,11 @@ synthesis.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on
-``s_apb_pslverr`` (``pnr-regs``, run 2; not measured on run 3) and by 5.5 ps at BC and 152.1 ps at WC on
+``s_apb_pslverr`` (``pnr-regs``, run 2; not measured on run 4) and by 5.5 ps at BC and 152.1 ps at WC on
 ``m_axi_awaddr`` (``pnr-axi``), from ``report_checks`` run by hand.
 
 Misses
 ======
 
-No unit is listed as a miss. The crossbar passed on its sixth run, after two
-finished runs had missed hold at BC by 5.6 and 1.0 ps with 10 and 20 ps hold
-margins. The 4 KiB bank passed on its fourth run, after its second missed
-hold at BC by 7.5 ps and its third missed setup at WC by 20.8 ps on
-``compare_vpn`` to ``hit_entry``. The slice core passes as its third run
-re-timed against the moved bank shares, after its first two runs missed
-setup at WC by 187.9 and 110.9 ps on paths that cross a bank boundary.
+No unit is listed as a miss.
 

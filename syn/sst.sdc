@@ -119,11 +119,12 @@ port_delays in  pool_axi_mark     0.65 0.015
 # port and loads only the bank's read-enable flop. The scan outputs get 30 %,
 # which the routed 4 KiB bank meets with 55.8 ps to spare, so that the slice
 # core's capture flops get the rest. The hit entry, hit covered, clear hits
-# and fill cancel shares moved 5 % towards the bank, because the routed slice
-# core missed them by up to 102.6 ps and the bank's compare and select were
-# shortened. Input minimum delays are those between units. An output holds
-# until the slice core's own minimum for it has passed (1.5 %, and 1 % for the
-# fill way), so both sides of the boundary cover the skew allowance.
+# and fill cancel ports give the slice core 5 % more than this rule, because
+# the routed core needs up to 102.6 ps more on these paths, and the bank's
+# compare and select fit the smaller shares. Input minimum delays are those
+# between units. An output holds until the slice core's own minimum for it
+# has passed (1.5 %, and 1 % for the fill way), so both sides of the boundary
+# cover the skew allowance.
 port_delays in  enable            0.35 0.015
 port_delays in  request_valid     0.80 0.015
 port_delays in  read_*            0.15 0.015

@@ -101,7 +101,7 @@ synth-table:
 	  grep -h "FAILED" $(BUILD)/synth-$$unit/summary.txt 2>/dev/null | sed "s/^ */$$unit: /"; \
 	done; true
 
-# the older name of the L1 run
+# same as synth-l1
 timing-l1: synth-l1
 
 # a fresh output folder with the libraries of both corners and the macros

@@ -1,7 +1,7 @@
 # Seedsnipe-TLB
 
-Release 1.0, with Svnapot, Svpbmt and the shared L1 descriptor table added
-since (the ID register still reads version 0x0100).
+Release 1.0 with Svnapot, Svpbmt and an L1 descriptor table shared by the
+two L1s of a core (section 5).
 
 Seedsnipe-TLB is a two-stage address-translation subsystem for a cluster of
 RV64 cores running under a hypervisor: RISC-V Sv39 and Sv48, and VS-stage
@@ -83,8 +83,9 @@ review (`doc/design_review.rst`).
 - Memory port (`rtl/axi`): AXI4 master with 64-bit data and two IDs per
   walker, single-beat reads and exclusive writes, out-of-order read
   returns, AxCACHE from the memory type of the page touched (the
-  `MEM_ATTR` register for PMA, 0011 for NC, 0000 for IO), and SLVERR,
-  DECERR and a missing EXOKAY reported as errors.
+  `MEM_ATTR` register for PMA, 0011 for NC, 0000 for IO), SLVERR, DECERR
+  and an exclusive read without EXOKAY reported as errors, and an exclusive
+  write answered OKAY retried as an exclusive failure.
 - Shootdown ring (`rtl/ring`): two nodes per register stage, never stalls,
   four slots granted in order of arrival, per-issuer done collection,
   acknowledgment and retire broadcast, and destination sets from the
@@ -172,7 +173,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | L2 hit after an L1 hit with D clear (store) or failing only its G-stage permission, idle crossbar | exactly 6 cycles | 6 in 24 of 24 samples of each kind | `top-default-measure_l2_hit_slow` |
 | Same, under full contention, miss holding its credit | at most 40 cycles | worst 35 (D clear, 500 samples) and 33 (G stage, 523 samples) | `top-default-measure_l2_hit_slow` |
 | Same, general case | at most 40 x (n + 1) cycles | worst 125 (D clear), 105 (G stage); no sample above the bound | `top-default-measure_l2_hit_slow` |
-| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 22 (6,970 samples, 229 fences) | `top-default-ring_l2_hit_during_fences` |
+| L2 hit during address and ASID fences, uncovered traffic | at most 40 cycles | worst 22 (6,972 samples, 229 fences) | `top-default-ring_l2_hit_during_fences` |
 | Address and VM-scoped shootdown, all 16 cores fencing in one cycle, all cores missing, 8 walks with a read outstanding at every fence request | at most 64 cycles from the request | worst 55 | `top-default-ring_bound_all_cores` |
 | By-ASID shootdown, same case | at most 300 cycles from the request | worst 181 | `top-default-ring_bound_all_cores` |
 | Every core fencing back to back | at most 64 cycles, arrival order | worst 50 over 556 fences, none admitted ahead of an earlier request | `top-default-ring_admission_order` |
@@ -262,9 +263,9 @@ rows are of the present RTL and constraints, and the others predate them
 
 ## 5. Known issues
 
-This is release 1.0 with Svnapot, Svpbmt and the shared L1 descriptor table
-added, which are not yet fully laid out or released, and the ID register reads
-0x53540100 (version 0x0100).
+Svnapot, Svpbmt and the shared L1 descriptor table are in no release and are
+not fully laid out, and the ID register reads 0x53540100 (version 0x0100 of
+release 1.0).
 No data corruption is known, and no failing test is listed in
 `dv/tests/known_failures.txt`. No request waits without bound except under a
 fence stream that may cover it (the fence-stream item below). The limits and misses that remain are listed
@@ -272,11 +273,11 @@ below, each with its reason.
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused, for every memory type of the table page (`pbmt_ad_write_bound` holds IO write responses for 80 cycles).
-- Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 3) and 5.5 ps (`pnr-axi`).
-- `synth-xbar` misses the 250 ps setup margin on the in2out path from an L1 request valid to a slice request valid, with 229.5 ps (release 1.0: 336.7 ps), because ABC maps the OR over every L1's request as five OR5 gates in series now that the package's request and completion types are wider, although the crossbar RTL is unchanged. Three runs were made (ABC delay targets of 2,500, 2,000 and 800 ps), and the best gave 242.8 ps (`make synth-xbar SYN_ABC_DELAY_xbar=800`), so the margin is not met before placement and the crossbar was not laid out again.
+- Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 4) and 5.5 ps (`pnr-axi`).
+- `synth-xbar` misses the 250 ps setup margin on the in2out path from an L1 request valid to a slice request valid, with 229.5 ps (336.7 ps by `synth-xbar` on the release 1.0 RTL), because ABC maps the OR over every L1's request as five OR5 gates in series with the package's wider request and completion types, although the crossbar module itself matches release 1.0. Of the ABC delay targets 2,500, 2,000 and 800 ps, the best gives 242.8 ps (`make synth-xbar SYN_ABC_DELAY_xbar=800`), so the margin is not met before placement, and the crossbar's standing layout is of the release 1.0 RTL.
 - Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`, before the 99-bit evicted-descriptor register of each table and the 4 flops it adds to each L1), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
-- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
+- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
 - `pnr-pool` on the present RTL (run 5, first attempt, 8 threads) routes with 0 DRC and meets setup (WC 114.6, BC 428.6 ps) but misses hold at BC by 4.9 ps (-17.2 ps TNS, `slice_pool_walk` to a walk-context flop) and removal at BC by 3.9 ps (`rst_n` to an arbiter flop), so the pool row of section 4 stays run 4 of the release 1.0 RTL; a run with a larger hold margin is the next attempt.
 - The walker pool, the slice core and the 4 KiB bank have not been laid out on the present RTL and constraints, because a layout of each takes 40 to 70 minutes and 16 to 20 GB (a 4 KiB bank run was stopped by the machine's memory limit in detailed routing), so the pool and slice core are timed before placement only (`synth-pool` figures predate the request-key test, `synth-slice` does not), and the 4 KiB bank's standing layout holds its outputs for 0 % rather than the 1.5 % the slice core now assumes. The register block, L1 and 2 MiB bank are laid out on the present RTL (section 4). The slice-core layout also predates the reserved fence kind's exclusion from its walk epoch.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
@@ -285,13 +286,13 @@ below, each with its reason.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate, and they have not been run on the Svnapot and Svpbmt RTL, which the next release's netlist runs will cover.
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
-- No top-level build has two slices, and no bench has 16 cores with 3 slices, because the slices3 build was folded into odd to save one top-level build, so two slices run only in the crossbar, ring and register unit benches.
-- The CPU time of `make ci` depends on the machine's load, because earlier runs that shared the machine with a layout took 10,433 to 11,070 CPU s for nearly the same checks, so the figure of one run is not a bound.
+- No top-level build has two slices, and no bench has 16 cores with 3 slices, because a top-level build of its own compiles the whole block again, so two slices run only in the crossbar, ring and register unit benches.
+- The CPU time of `make ci` depends on the machine's load, so the figure of one run is not a bound. With a layout sharing the machine for part of the run, `.ci/run` took 10,433 and 11,070 CPU s for 173 and 175 checks.
 - Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the 29 runs added since only seven small-build runs of the fence-stream change (`ring_uncovered_fence_stream`, `os_nested`, `os_host`, `ring_walk_result_after_retire`, `ring_walk_cache_insert_race`, `slice_walk_result_in_arrival_cycle`, `ring_resend_same_page`) were run on two further seeds (9101 and 9102, `TOP_SEED`), and all 14 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
-- A fence stream of a request's own address space still drops it on every overwrite of a watched descriptor, because an overwritten descriptor is tested against the request's widest possible leaf (1 GiB for Sv39 and Sv39x4, 512 GiB otherwise) and its context, not against the result, so a load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, or addresses in the same 1 GiB or 512 GiB range) completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase).
+- A fence stream of a request's own address space drops it on every overwrite of a watched descriptor, because an overwritten descriptor is tested against the request's widest possible leaf (1 GiB for an Sv39 first stage and for a G-stage-only request over Sv39x4, 512 GiB otherwise) and its context, not against the result, so a load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, addresses in the same 1 GiB or 512 GiB range, all G-stage translations, or a GPA fence of its VMID or of all VMIDs) completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase).
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
-- The slice's macros have `wmask_in` tied high, because one mask bit would reach 58 to 170 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns (about 2,200 um2 with the 162-bit entry of release 1.0; the present 170-bit entry pads less and was not measured).
+- The slice's macros have `wmask_in` tied high, because one mask bit would reach 58 to 170 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns, which costs about 2,200 um2 with the 162-bit entry of release 1.0 (`synth-slice`, by the Liberty areas of its macros). The padding of the present 170-bit entry is smaller and not measured.
 - Every slice done takes one more cycle (address 3 or 4 cycles, ASID 129 or 130), because the duplicate tags are read in the cycle after the read slot is chosen.
 - Every walk access takes one more cycle, because the memory port registers R and B, and a stalled AW or W holds back later writes, because the AW and W of one write are presented together.
 - A guest page-table page that is writable with D clear never enters the guest page-table page cache.
@@ -301,7 +302,7 @@ below, each with its reason.
 - The walker unit test sees only the memory port's one error bit and runs only the default build's 4 slices and 8 walkers, so a drained read answered with SLVERR or DECERR is checked only at the top level (`axi_drain_errors`) and in the memory port's unit test, and the pool's ready offer with one slice or two walkers only at the top level.
 - `slice_walk_result_in_arrival_cycle` and `slice_row_collision` cannot force the exact same-cycle fill and same-row cases, because the top level cannot see which entry or row a slice reads, so those cases are covered in `unit-l2`.
 - The scoreboard accepts a fault explained by a PTE value that a hardware A/D write replaced, and such values never expire at a fence, so its check of stale answers is looser for A/D state alone (never for a translation).
-- The fault-log overflow counter is saturated at the top level only on the small build (`top-small-regs_log_saturation`), because on the default build the test takes 329 CPU s, and the random tests keep every core in one shootdown domain (only `regs_domains` splits them).
+- The fault-log overflow counter is saturated at the top level only on the small build (`top-small-regs_log_saturation`), because on the default build the test takes 329 CPU s (`make top-default-regs_log_saturation`, which CI does not run), and the random tests keep every core in one shootdown domain (only `regs_domains` splits them).
 - The Spike replay sends one touch at a time from one core, with one ASID and one VMID per program, no access-fault case and no fence, and Spike reports no page size or memory type, so the NAPOT form, the memory type and the AxCACHE of its walks are checked against the reference model only.
 - The OS model keeps the sixteen PTEs of a NAPOT region equal but for A and D, so no test builds a region whose PTEs disagree, and the scoreboard accepts an answer resting on another PTE of the region only when the request's own PTE gives the same outcome, which is stricter than the privileged Svnapot chapter.
 - `pbmt_ad_write_bound` excuses a same-ASID fence from the 64-cycle bound when the A/D write was on the bus at any time between the fence's earliest possible arrival at the walker pool and its acknowledgment, because the testbench cannot see the cycle a fence that waited for a ring slot reached the pool, so that test's check is looser than the specification's rule.
@@ -309,7 +310,7 @@ below, each with its reason.
 - `merged_ad_denied_hw_ad_off` reaches its case in a window one or two cycles wide, set by the walk's last steps and the four-cycle APB write, so a change of that timing fails the test until its leads are moved.
 - `fence_type_precision` does not check the GPA type in the L1s and slices or the non-leaf walk-cache entries under the address types, because the specification makes them conservative, nor whether a stage-1 fence on a VMID covers its G-stage-only translations, which the specification does not state.
 - `context_ignored_fields` does not draw `g_mxr` of a request without virtualization, which the specification does not list as ignored, or the G-stage mode code 3, which is never presented, and an L2 hit on another core stands for the same slice, because no port shows which slice a request went to.
-- `ad_retry_limit` checks the rewalk timing of the interface specification only with one request in flight on the small build, so the terms that other traffic adds are not measured.
+- `ad_retry_limit` checks the rewalk timing of the interface specification only with one request in flight, on every build, so the terms that other traffic adds are not measured.
 - The channel rules of every top-level run leave out the ASID and do not follow fences, and count a store miss that may be sent again as a fill from two cycles after its acceptance, because the L1 is filled without a completion when every waiter is a store that is sent again.
 - `axi_exclusive_okay` marks the PTE's table page as an error page in the model memory in place of an exclusive monitor, which the reference model lacks.
 - The crossbar's grouped arbiter was checked equal to the flat round robin by a Yosys SAT induction that is not in the repository, so only `unit-xbar`'s round-robin model checks it.
