@@ -246,17 +246,11 @@ package sst_walk_pkg;
   endfunction
 
   // The leaf of a walk is unknown until it is read, so a walk is marked by
-  // every message of its ASID or VMID scope, address types included. The
-  // reserved kind covers nothing and marks no walk.
-  function automatic logic sst_walk_marked_by(sst_fence_t fence, sst_ctx_t ctx);
-    case (fence.kind)
-      FENCE_VS_VA_ASID, FENCE_VS_ASID: return sst_fence_scope(fence, ctx) && ctx.asid == fence.asid;
-      FENCE_VS_VA, FENCE_VS_ALL:       return sst_fence_scope(fence, ctx);
-      FENCE_G_GPA:                     return sst_fence_vm(fence, ctx);
-      FENCE_G_VMID:                    return ctx.virt && ctx.vmid == fence.vmid;
-      FENCE_G_ALL:                     return ctx.virt;
-      default:                         return 1'b0;
-    endcase
+  // every message that covers its request key: the ASID or VMID scope, and
+  // for the address types the range of the widest leaf the walk can return.
+  // The reserved kind covers nothing and marks no walk.
+  function automatic logic sst_walk_marked_by(sst_fence_t fence, sst_ctx_t ctx, logic [VPN_W-1:0] vpn);
+    return sst_fence_covers(fence, sst_request_key(ctx, vpn));
   endfunction
 
   // Walk-cache entries follow the cache's own rule. Non-leaf entries go only

@@ -211,13 +211,23 @@ module sst_walker_pool
   logic [N_WALKERS-1:0] step_marked;
   logic                 alloc_mark;
 
-  assign alloc_mark = ring_pool_msg_valid && sst_walk_marked_by(ring_pool_msg.fence, alloc_req.ctx);
+  sst_cover_key_t [N_WALKERS-1:0] ctx_request_key;
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_request_key
+    assign ctx_request_key[walker] = sst_request_key(
+        ctx_walk[walker].req.ctx, ctx_walk[walker].req.vpn
+    );
+  end
+
+  assign alloc_mark = ring_pool_msg_valid && sst_walk_marked_by(
+      ring_pool_msg.fence, alloc_req.ctx, alloc_req.vpn
+  );
 
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_mark
     logic mark_cover;
 
     assign ctx_alloc[walker] = alloc_fire && alloc_onehot[walker];
-    assign mark_cover = sst_walk_marked_by(ring_pool_msg.fence, ctx_walk[walker].req.ctx);
+    assign mark_cover = sst_fence_covers(ring_pool_msg.fence, ctx_request_key[walker]);
     assign ctx_mark_held[walker] = ring_pool_msg_valid && (ctx_state[walker] != CTX_FREE) && mark_cover;
     assign ctx_mark_now[walker] = ctx_mark_held[walker] || (ctx_alloc[walker] && alloc_mark);
   end
@@ -482,13 +492,6 @@ module sst_walker_pool
   logic           [MAX_CORES-1:0] desc_arrive;
   logic           [MAX_CORES-1:0] desc_overwrite;
   sst_fence_t                     desc_evict_fence;
-  sst_cover_key_t [N_WALKERS-1:0] ctx_request_key;
-
-  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_request_key
-    assign ctx_request_key[walker] = sst_request_key(
-        ctx_walk[walker].req.ctx, ctx_walk[walker].req.vpn
-    );
-  end
 
   sst_fence_table u_fence_table (
       .clk             (clk),

@@ -301,7 +301,7 @@ module sst_walker_pool_checker
   for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_marked_hold
     assign bus_marked[walker] = ring_pool_msg_valid && axi_pool_wr_held[walker]
         && (ctx_state[walker] != CTX_FREE) && sst_walk_marked_by(
-        ring_pool_msg.fence, ctx_walk[walker].req.ctx
+        ring_pool_msg.fence, ctx_walk[walker].req.ctx, ctx_walk[walker].req.vpn
     );
 
     for (genvar issuer = 0; issuer < MAX_CORES; issuer++) begin : g_issuer
@@ -353,7 +353,7 @@ module sst_walker_pool_checker
     logic covered;
 
     assign covered = msg_valid_q && (ctx_state[walker] != CTX_FREE) && sst_walk_marked_by(
-        msg_fence_q, ctx_walk[walker].req.ctx
+        msg_fence_q, ctx_walk[walker].req.ctx, ctx_walk[walker].req.vpn
     );
 
     a_done_marks_in_place :
