@@ -238,19 +238,30 @@ module sst_l1_miss_drain
   // ---------------------------------------------------------------------------
   // Walk epochs
   // ---------------------------------------------------------------------------
+  sst_cover_key_t [L1_MISS-1:0] holder_key;
+
+  for (genvar entry = 0; entry < L1_MISS; entry++) begin : g_holder_key
+    assign holder_key[entry] = sst_request_key(entry_ctx[entry], entry_vpn[entry]);
+  end
+
   sst_cover_key_t                 drain_key;
   logic           [MAX_CORES-1:0] drain_cover;
   logic                           drain_cover_arriving;
 
-  // a fault result is checked with the VS-stage fields it carries
+  // A fault carries no leaf that bounds what it rests on, so it is checked
+  // with the request key, as the slice does.
   always_comb begin
-    drain_key.virt      = drain_ctx.virt;
-    drain_key.vmid      = drain_ctx.vmid;
-    drain_key.asid      = drain_ctx.asid;
-    drain_key.is_global = drain_result.leaf.s1_perm.g;
-    drain_key.vpn       = entry_vpn[drain_index];
-    drain_key.s1_level  = drain_result.leaf.s1_level;
-    drain_key.s1_napot  = drain_result.leaf.s1_napot;
+    if (drain_result.fault == FAULT_NONE) begin
+      drain_key.virt      = drain_ctx.virt;
+      drain_key.vmid      = drain_ctx.vmid;
+      drain_key.asid      = drain_ctx.asid;
+      drain_key.is_global = drain_result.leaf.s1_perm.g;
+      drain_key.vpn       = entry_vpn[drain_index];
+      drain_key.s1_level  = drain_result.leaf.s1_level;
+      drain_key.s1_napot  = drain_result.leaf.s1_napot;
+    end else begin
+      drain_key = holder_key[drain_index];
+    end
   end
 
   always_comb begin
@@ -260,12 +271,6 @@ module sst_l1_miss_drain
   end
 
   assign drain_cover_arriving = ring_msg_valid && sst_fence_covers(ring_msg.fence, drain_key);
-
-  sst_cover_key_t [L1_MISS-1:0] holder_key;
-
-  for (genvar entry = 0; entry < L1_MISS; entry++) begin : g_holder_key
-    assign holder_key[entry] = sst_request_key(entry_ctx[entry], entry_vpn[entry]);
-  end
 
   sst_walk_watch #(
       .N_HOLDERS(L1_MISS)
