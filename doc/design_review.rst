@@ -7,9 +7,9 @@ work. Each finding below is a concrete failing case. Rows R1 to R10 and S1 to
 S6 concern the base plan, and rows C1 to C4 the L1 slow-miss path, the RAM
 wrapper contract and the A/D writes of the memory port. Rows N1 to N4 concern
 Svnapot, Svpbmt and the descriptor table shared by the two L1s of a core,
-and were found by a review of that change alone. Row E1 concerns fence
-streams that overwrite watched descriptors, and its fix is the
-specification's test of an overwritten descriptor. Every finding was
+and were found by a review of that change alone. Rows E1 to E3 concern
+fences that cannot cover a request, and the key that a request is tested with
+before its result is known. Every finding was
 confirmed, and the fix column describes the design as built. The last column
 names the make target or check that covers it (``top-*`` stands for every
 build the test runs on).
@@ -112,4 +112,12 @@ E1   A core fences back to back, every 16 cycles, with         hang             
      Every overwrite of a watched retired descriptor drops                            context, page and widest first-stage leaf), tested in the
      that core's 350-cycle walks, which never complete                                cycle after the overwrite.
      while the stream lasts.
+E2   A core fences one address of its own ASID back to back,   hang                   The walker pool marks a walk only when the message         ``unit-walker``,
+     far from another core's walk of that ASID. The pool                              covers the walk's request key, so an address type marks    ``top-*-ring_uncovered_fence_stream``
+     marks every walk of the ASID, so that walk returns                               only walks whose widest leaf holds the address.
+     dropped at every fence and never completes.
+E3   A walk fault lands in an L1 as a fence of another page    wrong fault            A fault is tested with the request key at the L1 drain,    ``unit-l1``
+     in the same gigapage arrives. The L1 tests the fault                             as at the slice MSHR.
+     as a 4 KiB non-global page and completes it after the
+     acknowledgment of a fence that changed its root PTE.
 ===  ========================================================  =====================  =========================================================  ==============================

@@ -1234,9 +1234,9 @@ by-ASID type with the shared sweep.
 ==================  ==========================  ==========================  =========================
 Type                L1-pair node                Slice node                  Walker-pool node
 ==================  ==========================  ==========================  =========================
-VA and ASID         flash by VA and ASID        one duplicate-tag read      mark walks of the ASID
+VA and ASID         flash by VA and ASID        one duplicate-tag read      mark walks of the ASID whose key holds the VA
 ASID                flash by ASID               sweep                       mark walks, clear VS cache of the ASID
-VA, all ASIDs       flash by VA                 one duplicate-tag read      mark walks of the context
+VA, all ASIDs       flash by VA                 one duplicate-tag read      mark walks of the context whose key holds the VA
 All VS-stage        flash by context            VM-tag flash                mark walks, clear VS cache of the context
 GPA and VMID        flash by VMID               VM-tag flash                mark walks, clear guest page-table cache by GPA and VS cache of the VMID
 VMID                flash by VMID               VM-tag flash                mark walks, clear every walk cache of the VMID
@@ -1244,9 +1244,9 @@ All G-stage         flash virtualized entries   VM-tag flash                mark
 ==================  ==========================  ==========================  =========================
 
 An L1-pair node acts only when its core is in the destination set. Slices and the
-walker pool act on every message. The walker pool marks every walk in progress that
-the message may cover, because the leaf size of a walk is not known until its leaf
-is read.
+walker pool act on every message. The walker pool marks every walk in progress whose
+request key (Epochs and descriptors) the message covers, because the leaf size of a
+walk is not known until its leaf is read.
 
 Slice node
 ----------
@@ -1517,7 +1517,8 @@ the holder's request. The key holds the request's ``virt``, VMID, ASID and page
 number, is neither global nor NAPOT, and takes the widest first-stage leaf that the
 request's modes allow: 1 GiB for an Sv39 first stage and for a G-stage-only request
 over Sv39x4, and 512 GiB otherwise, so every leaf that the request can return lies
-inside the key's range, and a fault or rewalk at a slice is tested with the same key.
+inside the key's range. A fault at an L1 or a slice, and a rewalk at a slice, is
+tested with the same key, because it carries no leaf that bounds what it rests on.
 When the replaced descriptor covers the key, the request counts as covered from the
 cycle after the overwrite, and a result checked in that cycle is dropped too. In the
 overwrite cycle the descriptor is still stored and is tested against the result as
@@ -1557,8 +1558,8 @@ is not a result, and the request that follows it is a new send.
 Walker pool
 -----------
 
-When a message reaches the walker-pool node, every walk that it may cover is marked
-before the node reports done. A marked walk starts no further A/D write and returns
+When a message reaches the walker-pool node, every walk whose request key it covers
+is marked before the node reports done. A marked walk starts no further A/D write and returns
 its result as dropped. A marked walk waiting on a read returns at once and leaves
 the read to drain. A marked walk whose A/D write is still in the memory port has the
 write withdrawn, and one whose write is already on the bus holds the done until the
@@ -1617,8 +1618,9 @@ No  Decision
     arrive later, and descriptors are kept past retirement (Epochs and descriptors).
 3   An invalidation arriving in the cycle of a send, a result check, a slice fill or
     an L1 drain counts for that request or result.
-4   The walker pool marks every walk in progress of the covered ASID or VMID, not
-    only those whose leaf is known to be covered.
+4   The walker pool marks every walk in progress whose request key the message
+    covers (its ASID or VMID scope, and for the address types the range of the
+    widest leaf), not only those whose leaf is known to be covered.
 5   Rule 2 of the slice pipeline rules and the wait for the retire before a
     re-send are kept to avoid repeated drops. The message model passes without
     either of them, so safety does not depend on them.
