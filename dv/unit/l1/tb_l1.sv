@@ -1242,6 +1242,9 @@ module tb_l1
     groups[index].identity.vpn  = groups[index].vpn;
     groups[index].identity.ctx  = groups[index].ctx;
     groups[index].identity.leaf = result.leaf;
+
+    // a fault has no leaf to bound it and is tested as the request
+    if (result.fault != FAULT_NONE) groups[index].identity = request_identity(groups[index].vpn, groups[index].ctx);
     groups[index].watched       = '0;
     groups[index].covered       = 1'b0;
     groups[index].lost          = 1'b0;
@@ -1953,6 +1956,74 @@ module tb_l1
   endtask
 
   // ===========================================================================
+  // Walk fault under a fence of its request key
+  // ===========================================================================
+  bit                     key_watch;
+  logic       [VPN_W-1:0] key_vpn;
+  sst_ctx_t               key_ctx;
+  int                     key_tag;
+  sst_fence_t             key_fence;
+  bit                     key_covers;
+  int                     key_entry;
+  longint                 key_sends        [$];
+  longint                 key_arrive;
+  longint                 key_retire;
+  int                     key_drops;
+  bit                     key_drain_arrival;
+  int                     key_completions;
+  longint                 key_completed;
+  sst_fault_e             key_fault;
+
+  // Runs ahead of the model's drain check, so that a wrong drop decision on
+  // the watched fault is reported by this case.
+  task automatic watch_fault_key();
+    bit drop;
+    bit completes;
+    bit expect_drop;
+    if (!key_watch) return;
+
+    if (ring_l1_msg_valid && ring_l1_msg.fence == key_fence) begin
+      key_arrive = cycle;
+      key_retire = issuer_retire[ring_l1_msg.issuer];
+    end
+
+    for (int slice = 0; slice < N_SLICES; slice++) begin
+      if (l1_xbar_req_valid[slice] && xbar_l1_req_ready[slice] && l1_xbar_req[slice].vpn == key_vpn
+          && l1_xbar_req[slice].ctx == key_ctx) begin
+        key_sends.push_back(cycle);
+        key_entry = int'(l1_xbar_req[slice].entry);
+      end
+    end
+
+    // covered when the fence was active at the send or arrived since
+    if (key_sends.size() > 0 && dut.u_miss_queue.u_drain.drain_valid
+        && int'(dut.u_miss_queue.u_drain.drain_index) == key_entry) begin
+      drop        = dut.u_miss_queue.u_drain.drain_drop;
+      completes   = dut.u_miss_queue.u_drain.drain_cpl_valid
+                 && dut.u_miss_queue.u_drain.drain_cpl.tags[key_tag];
+      expect_drop = key_covers && key_arrive >= 0 && key_arrive <= cycle
+                 && key_retire >= key_sends[$];
+      if (ring_l1_msg_valid && ring_l1_msg.fence == key_fence) key_drain_arrival = 1'b1;
+      if (drop) key_drops++;
+      if (expect_drop && (!drop || completes)) begin
+        fail($sformatf(
+             "l1_fault_request_key: fault of vpn %h completed under a fence of its request key at va %h",
+             key_vpn, key_fence.addr));
+      end
+      if (!expect_drop && drop) begin
+        fail($sformatf("l1_fault_request_key: fault of vpn %h dropped by a fence at va %h",
+                       key_vpn, key_fence.addr));
+      end
+    end
+
+    if (l1_core_cpl_valid && l1_core_cpl.tags[key_tag]) begin
+      key_completions++;
+      key_completed = cycle;
+      key_fault     = l1_core_cpl.fault[key_tag];
+    end
+  endtask
+
+  // ===========================================================================
   // Per-cycle model
   // ===========================================================================
   bit ready_before;
@@ -1974,6 +2045,7 @@ module tb_l1
       observe_presentations();
       observe_grants();
       check_completion();
+      watch_fault_key();
       observe_drain();
       observe_fence();
       observe_landings();
@@ -2728,6 +2800,99 @@ module tb_l1
 
 
   // ===========================================================================
+  // Walk fault and its request key
+  // ===========================================================================
+  // A fault carries no leaf, so a fence is tested against the request key
+  // (Sv39, so 1 GiB) and not against the faulting page. The request faults
+  // on page 1 of an unmapped ASID. The fence is active at the send, or is
+  // timed for the drain cycle, one cycle after the landing.
+  task automatic fault_key_run(sst_fence_t fence, bit at_drain, bit covers, output string problem);
+    directed_t item;
+    item     = request_to(0, 0, ACCESS_LOAD, PRIV_S);
+    item.ctx = make_ctx(1'b0, MODE_SV39, 5, MODE_BARE, 0, 20);
+    item.va  = va_of(item.ctx, VPN_W'(1), 'h123);
+    item     = with_tag(item, 3);
+
+    key_vpn           = VPN_W'(1);
+    key_ctx           = model_normalize(item.ctx);
+    key_tag           = 3;
+    key_fence         = fence;
+    key_covers        = covers;
+    key_entry         = -1;
+    key_arrive        = -1;
+    key_retire        = -1;
+    key_drops         = 0;
+    key_drain_arrival = 1'b0;
+    key_completions   = 0;
+    key_completed     = -1;
+    key_fault         = FAULT_NONE;
+    key_sends.delete();
+    key_watch = 1'b1;
+
+    if (at_drain) begin
+      timed_fence_q.push_back('{due: cycle + 4 + delay_min, fence: fence});
+    end else begin
+      fence_q.push_back(fence);
+      repeat (2) @(negedge clk);
+    end
+    directed_q.push_back(item);
+    wait_idle(300);
+    wait_retired(200);
+    key_watch = 1'b0;
+
+    problem = "";
+    if (key_sends.size() == 0 || key_arrive < 0) problem = "request or fence not seen";
+    else if (at_drain && !key_drain_arrival) problem = "fence did not arrive in the drain cycle";
+    else if (!at_drain && !(key_arrive < key_sends[0] && key_retire >= key_sends[0]))
+      problem = "fence not active at the send";
+    else if (key_sends.size() != (covers ? 2 : 1) || key_drops != (covers ? 1 : 0))
+      problem = $sformatf("%0d sends, %0d drops", key_sends.size(), key_drops);
+    else if (covers && key_sends[1] <= key_retire)
+      problem = $sformatf("sent again in cycle %0d, retire in cycle %0d", key_sends[1], key_retire);
+    else if (key_completions != 1 || key_fault != FAULT_PAGE || key_completed <= key_sends[$])
+      problem = $sformatf("%0d completions, last %s", key_completions, key_fault.name());
+  endtask
+
+  task automatic fault_key_case();
+    sst_fence_t fence;
+    sst_fence_t outside;
+    string      problem;
+    string      failures;
+    set_quiet_slices();
+    delay_min  = 6;
+    delay_max  = 6;
+    retire_min = 30;
+    retire_max = 30;
+    wait_retired(200);
+
+    // same 1 GiB region as page 1, and the next region
+    fence         = '0;
+    fence.kind    = FENCE_VS_VA_ASID;
+    fence.asid    = ASID_W'(5);
+    fence.addr    = 64'h2000;
+    outside       = fence;
+    outside.addr  = 64'h4000_2000;
+
+    failures = "";
+    fault_key_run(fence, 1'b0, 1'b1, problem);
+    if (problem != "") failures = {failures, " active at the send: ", problem, ";"};
+    fault_key_run(fence, 1'b1, 1'b1, problem);
+    if (problem != "") failures = {failures, " arriving in the drain: ", problem, ";"};
+    fault_key_run(outside, 1'b0, 1'b0, problem);
+    if (problem != "") failures = {failures, " other region, active: ", problem, ";"};
+    fault_key_run(outside, 1'b1, 1'b0, problem);
+    if (problem != "") failures = {failures, " other region, arriving: ", problem, ";"};
+    if (failures != "") begin
+      $display("DIRECTED l1_fault_request_key: FAIL,%s", failures);
+      case_failures++;
+    end else begin
+      $display("DIRECTED l1_fault_request_key: ok");
+    end
+    retire_min = 2;
+    retire_max = 40;
+  endtask
+
+  // ===========================================================================
   // NAPOT pages, memory types and the table-page flag
   // ===========================================================================
   function automatic directed_t with_enables(directed_t item, bit s1_pbmte, bit g_pbmte);
@@ -3332,6 +3497,8 @@ module tb_l1
     capacity_case();
 
     directed_epoch_cases();
+
+    fault_key_case();
 
     napot_pbmt_cases();
 
