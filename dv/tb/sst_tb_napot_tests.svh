@@ -719,9 +719,10 @@ endfunction
 // ---------------------------------------------------------------------------
 // Address fences from every core in one cycle while a store's exclusive A/D
 // write goes to a VS-stage leaf in an NC- or IO-typed table page. The pool
-// marks every walk of the fence's ASID, so a same-ASID fence whose message
-// found that write on the bus waits for its response and is excused from the
-// bound. Fences of another ASID mark nothing and must meet it.
+// marks a walk when the fence covers its request key, which for this Sv39
+// guest is a same-ASID address in the store's 1 GiB range, so such a fence
+// whose message found that write on the bus waits for its response and is
+// excused from the bound. Other fences mark nothing and must meet it.
 task automatic test_pbmt_ad_write_bound();
   sst_pt_vm    vm;
   sst_pt_space guest;
@@ -752,6 +753,7 @@ task automatic test_pbmt_ad_write_bound();
     sst_pbmt_e          table_type;
     int unsigned        hold;
     longint             serials [MAX_CORES];
+    sst_word_t          fence_va [MAX_CORES];
     longint             covering_serial;
     int unsigned        covering_core;
     bit                 seen;
@@ -785,13 +787,18 @@ task automatic test_pbmt_ad_write_bound();
     end
 
     // the hypervisor write-protects the table page for dirty logging and
-    // fences it, while every other core fences an unrelated page of the same
-    // ASID or of another one
+    // fences it, while every other core fences an unrelated page of another
+    // ASID, or of the same ASID inside or outside the store's 1 GiB range
     for (int core = 0; core < N_CORES; core++) begin
       if (core == int'(covering_core)) continue;
       serials[core] = env.fence_serial[core] + env.fence_queue[core].size() + 1;
-      if (core % 2) env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, other, free_region(other)));
-      else env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, guest, free_region(guest)));
+      if (core % 2) begin
+        fence_va[core] = free_region(other);
+        env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, other, fence_va[core]));
+      end else begin
+        fence_va[core] = core % 4 ? free_region(guest) : page.va ^ (sst_word_t'(1) << 20);
+        env.fence_queue[core].push_back(make_fence(FENCE_VS_VA_ASID, guest, fence_va[core]));
+      end
     end
     env.os_begin();
     builder.set_flags(vm.g_space, sst_word_t'(gppn) << PAGE_SHIFT, LEVEL_4K, FLAG_V | FLAG_R | FLAG_U | FLAG_A |
@@ -814,7 +821,7 @@ task automatic test_pbmt_ad_write_bound();
       end
       fences++;
       latency = int'(record.ack_cycle - record.request_cycle);
-      marking = core == int'(covering_core) || core % 2 == 0;
+      marking = core == int'(covering_core) || (core % 2 == 0 && (fence_va[core] >> 30) == (page.va >> 30));
       on_bus  = marking && check_writes_at_ack("pbmt_ad_write_bound", leaf_pte, record, stats);
       if (marking && !on_bus) on_bus = write_in_window(leaf_pte, pool_arrival(record), record.ack_cycle);
       if (on_bus && core == int'(covering_core)) on_bus_by_type[table_type]++;

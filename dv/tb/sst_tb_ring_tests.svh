@@ -2218,7 +2218,8 @@ endtask
 // The last core sits alone in shootdown domain 1 and loads one fresh guest
 // page at a time with the walk caches off, so every load is a full nested
 // walk. Core 0 fences back to back from domain 0 with kinds that cannot cover
-// those walks, and the loads must keep completing as they do with no fences.
+// those walks, one of them of the loads' own ASID at a far address, and the
+// loads must keep completing as they do with no fences.
 // A last stream covers the walks, and there the loads need only come back
 // once it stops.
 localparam int unsigned STREAM_BASELINE_LOADS = 4;
@@ -2407,6 +2408,11 @@ task automatic test_ring_uncovered_fence_stream();
 
   fence = make_fence(FENCE_VS_ALL, null);
   stream_phase("host FENCE_VS_ALL", 1'b0, fence, STREAM_CYCLES);
+
+  // The loads' own ASID, at an address in another 512 GiB range, which no
+  // leaf of theirs can hold
+  fence = make_fence(FENCE_VS_VA_ASID, stream_space, base ^ (sst_word_t'(1) << 39));
+  stream_phase("FENCE_VS_VA_ASID of the loads' ASID 0x32 in another 512 GiB range", 1'b0, fence, STREAM_CYCLES);
 
   fence = make_fence(FENCE_G_VMID, vm.g_space);
   stream_phase("FENCE_G_VMID of the loads' VMID 0x31", 1'b1, fence, STREAM_COVERED_CYCLES);
