@@ -1527,6 +1527,316 @@ module sst_tb_tests
   `include "sst_tb_napot_tests.svh"
 
   // ---------------------------------------------------------------------------
+  // ring_uncovered_fence_stream_cached
+  // ---------------------------------------------------------------------------
+  // The last core loads fresh pages one at a time with the walk caches and the
+  // L2 on. The pages of a world share their upper table levels, so every walk
+  // after the first of a world hits entries that earlier walks of the world
+  // inserted. Core 0 fences with one kind per world that covers none of the
+  // loads, and each load must make the reads and take the cycles of the same
+  // load in a world without fences.
+  //
+  // A walk-cache probe in the cycle a message reaches the walker pool turns
+  // into a miss whatever the message covers. Core 0 therefore presents a fence
+  // only when it will reach the pool on an idle ring during a read of the
+  // walk, while no probe is made.
+  //
+  // The cycles up to the first read of a walk depend on arbitration state
+  // left by earlier walks (the walker pool offers its walk ready to one slice
+  // at a time), and vary by one cycle without fences. The first read is
+  // therefore compared within one cycle, and the walk from that read to the
+  // completion exactly. A dropped result costs a re-send after the retire or
+  // a new walk, far more than that cycle.
+  localparam int unsigned CACHED_READ_LATENCY = 56;
+  localparam int unsigned CACHED_REGIONS      = 3;
+  localparam int unsigned CACHED_REGION_PAGES = 3;
+  localparam int unsigned CACHED_LOAD_LIMIT   = 4000;
+  localparam int unsigned CACHED_GAP          = 8;
+  localparam int unsigned CACHED_MARGIN       = 6;
+  localparam int unsigned CACHED_POOL_STAGE   = (N_CORES + N_SLICES) / 2;
+  localparam sst_word_t   CACHED_REGION_BYTES = 64'h20_0000;
+
+  localparam bit [VMID_W-1:0] CACHED_OTHER_VMID = 14'h0c7f;
+  localparam bit [ASID_W-1:0] CACHED_OTHER_ASID = 16'h0100;
+
+  typedef struct {
+    sst_lookup_req_t req;
+    int              model_reads;
+    bit              done;
+    int              reads;
+    int              latency;
+    int              start;
+    int              walk;
+    longint          accept_cycle;
+    longint          finish_cycle;
+    int              fences;
+  } cached_load_t;
+
+  int cached_slice = -1;
+
+  // A 1 GiB aligned VA whose pages go to the slice of the first world. The
+  // walker pool offers its walk ready to one slice at a time, so walks from
+  // another slice could start a cycle apart and the latencies would not
+  // compare.
+  function automatic sst_word_t cached_base(sst_pt_space space);
+    sst_word_t       va;
+    bit [VMID_W-1:0] vmid;
+    int              slice;
+    vmid = sst_ref_ctx_normalize(space.ctx()).vmid;
+    repeat (256) begin
+      va = builder.random_va(space, LEVEL_1G);
+      if (!builder.range_free(space, va, LEVEL_1G)) continue;
+      slice = int'(sst_ref_slice_of(va[OFFSET_W+:VPN_W], vmid, N_SLICES));
+      if (cached_slice < 0) cached_slice = slice;
+      if (slice == cached_slice) return va;
+    end
+    $fatal(1, "ring_uncovered_fence_stream_cached: no free 1 GiB region in slice %0d", cached_slice);
+    return '0;
+  endfunction
+
+  // Regions of 4 KiB pages in one 1 GiB range, each over its own 2 MiB of
+  // guest-physical pages, visited region by region
+  function automatic void cached_world(input sst_pt_space space, output sst_lookup_req_t loads[$]);
+    sst_word_t va;
+    sst_word_t gpa;
+    loads.delete();
+    va = cached_base(space);
+    if (space.kind == SPACE_GUEST) gpa = builder.random_va(space.vm.g_space, LEVEL_1G);
+    for (int r = 0; r < int'(CACHED_REGIONS); r++) begin
+      sst_word_t region;
+      region = va + sst_word_t'(r) * CACHED_REGION_BYTES;
+      if (space.kind == SPACE_GUEST)
+        map_region(space, region, gpa + sst_word_t'(r) * CACHED_REGION_BYTES, LEVEL_4K, LEVEL_4K, CACHED_REGION_PAGES);
+      else for (int p = 0; p < int'(CACHED_REGION_PAGES); p++)
+        void'(builder.map(space, region + sst_word_t'(p) * 4096, builder.random_ppn(LEVEL_4K), LEVEL_4K, FLAGS_RW_AD));
+      for (int p = 0; p < int'(CACHED_REGION_PAGES); p++)
+        loads.push_back(load_of(space, region + sst_word_t'(p) * 4096 + sst_word_t'(8 * (loads.size() + 1))));
+    end
+    foreach (loads[k]) if (expect_now(loads[k]).fault != FAULT_NONE)
+      $fatal(1, "ring_uncovered_fence_stream_cached: setup gives %s", expect_now(loads[k]).sprint());
+  endfunction
+
+  // Operands that keep each kind off the loads: another ASID of the loads' VM,
+  // another VM or the host. The address is that of the load in flight.
+  function automatic sst_fence_t cached_fence(sst_fence_kind_e kind, sst_pt_space space, sst_lookup_req_t load);
+    sst_word_t gpa;
+    gpa = sst_word_t'(expect_now(load).gppn) << PAGE_SHIFT;
+    case (kind)
+      FENCE_VS_VA_ASID: return fence_of(kind, 1'b1, space.vm.vmid, 1'b0, space.asid + CACHED_OTHER_ASID, load.va);
+      FENCE_VS_ASID:    return fence_of(kind, 1'b1, space.vm.vmid, 1'b0, space.asid + CACHED_OTHER_ASID, '0);
+      FENCE_VS_VA:      return fence_of(kind, 1'b1, CACHED_OTHER_VMID, 1'b0, '0, load.va);
+      FENCE_G_GPA:      return fence_of(kind, 1'b1, CACHED_OTHER_VMID, 1'b0, '0, gpa);
+      FENCE_G_VMID:     return fence_of(kind, 1'b1, CACHED_OTHER_VMID, 1'b0, '0, '0);
+      default:          return fence_of(kind, 1'b0, '0, 1'b0, '0, '0);
+    endcase
+  endfunction
+
+  // Arrival at the walker pool of a fence presented now, on an idle ring
+  function automatic longint cached_arrival(longint accept_cycle);
+    return accept_cycle + 2 + longint'(CACHED_POOL_STAGE);
+  endfunction
+
+  // One walk read outstanding, and a fence presented now reaches the pool
+  // well before its data returns
+  function automatic bit cached_window_open();
+    longint issued;
+    if (env.axi.reads_outstanding != 1) return 1'b0;
+    issued = -1;
+    foreach (env.axi.id_reads[id]) if (env.axi.id_reads[id] != 0) issued = env.axi.id_since[id];
+    if (issued < 0) return 1'b0;
+    return cached_arrival(env.cycle + 1) + CACHED_MARGIN <= issued + CACHED_READ_LATENCY;
+  endfunction
+
+  // Empty walk caches, so that every world starts cold
+  task automatic cached_cold_caches();
+    bit [31:0] ctrl;
+    ctrl = '0;
+    ctrl = field_put("CTRL", "L2_EN", ctrl, 1);
+    ctrl = field_put("CTRL", "HW_AD_EN", ctrl, 1);
+    ctrl = field_put("CTRL", "LOG_EN", ctrl, 1);
+    reg_write("CTRL", ctrl);
+    ctrl = field_put("CTRL", "VS_CACHE_EN", ctrl, 1);
+    ctrl = field_put("CTRL", "G_CACHE_EN", ctrl, 1);
+    ctrl = field_put("CTRL", "PTP_CACHE_EN", ctrl, 1);
+    reg_write("CTRL", ctrl);
+    settle(CACHED_GAP);
+  endtask
+
+  task automatic cached_run(input string label, input sst_pt_space space, input sst_lookup_req_t loads[$],
+                            input bit fencing, input sst_fence_kind_e kind, output cached_load_t results[$]);
+    int unsigned index;
+    int unsigned first_fence;
+    int unsigned first_read;
+    int          fences;
+    int          outside;
+    int          worst_overlap;
+    longint      reads;
+    string       per_load;
+
+    index       = stream_index();
+    first_fence = env.fence_log.size();
+    first_read  = env.axi.read_log.size();
+    results.delete();
+    cached_cold_caches();
+
+    foreach (loads[k]) begin
+      cached_load_t result;
+      int unsigned  first;
+      int unsigned  waited;
+      result             = '{default: 0};
+      result.req         = loads[k];
+      result.model_reads = expect_now(loads[k]).reads.size();
+      first              = env.finished.size();
+      env.push(N_CORES - 1, PORT_DATA, loads[k]);
+      waited = 0;
+      do begin
+        settle();
+        waited++;
+        if (fencing && env.fence_idle(0) && cached_window_open())
+          env.fence_queue[0].push_back(cached_fence(kind, space, loads[k]));
+      end while (!stream_port_idle() && waited < CACHED_LOAD_LIMIT);
+
+      for (int i = first; i < env.finished.size(); i++) begin
+        sst_tb_request record;
+        record = env.finished[i];
+        if (env.port_index(record.core, record.port) != index || record.status == LOOKUP_RETRY) continue;
+        result.done         = 1'b1;
+        result.reads        = int'(record.reads_at_answer - record.reads_at_accept);
+        result.accept_cycle = record.accept_cycle;
+        result.finish_cycle = record.finish_cycle;
+        result.latency      = int'(record.finish_cycle - record.accept_cycle);
+      end
+      if (!result.done)
+        env.error($sformatf("ring_uncovered_fence_stream_cached: %s, load %0d of %h got no final response in %0d cycles",
+                            label, k, loads[k].va, CACHED_LOAD_LIMIT));
+      results.push_back(result);
+      settle(CACHED_GAP);
+    end
+    wait_fences();
+    drain(CACHED_LOAD_LIMIT);
+
+    // first read of each walk
+    foreach (results[k]) begin
+      longint first_cycle;
+      first_cycle = results[k].finish_cycle;
+      for (int r = first_read; r < env.axi.read_log.size(); r++)
+        if (env.axi.read_log[r].accept > results[k].accept_cycle && env.axi.read_log[r].accept < first_cycle)
+          first_cycle = env.axi.read_log[r].accept;
+      results[k].start = int'(first_cycle - results[k].accept_cycle);
+      results[k].walk  = int'(results[k].finish_cycle - first_cycle);
+    end
+
+    // Every fence must have reached the pool inside a read, else a probe may
+    // have met it and the counts no longer compare
+    outside = 0;
+    fences  = 0;
+    for (int i = first_fence; i < env.fence_log.size(); i++) begin
+      longint arrival;
+      bit     during_read;
+      if (env.fence_log[i].core != 0) continue;
+      fences++;
+      arrival = cached_arrival(env.fence_log[i].accept_cycle);
+      during_read = 1'b0;
+      for (int r = first_read; r < env.axi.read_log.size(); r++)
+        if (env.axi.read_log[r].accept < arrival && arrival + 2 <= env.axi.read_log[r].returned) during_read = 1'b1;
+      if (!during_read) outside++;
+      foreach (results[k])
+        if (arrival > results[k].accept_cycle && arrival < results[k].finish_cycle) results[k].fences++;
+    end
+
+    reads         = 0;
+    worst_overlap = 0;
+    per_load      = "";
+    foreach (results[k]) begin
+      reads += results[k].reads;
+      if (results[k].fences > worst_overlap) worst_overlap = results[k].fences;
+      per_load = {per_load, $sformatf(" %0d/%0d/%0d", results[k].reads, results[k].start, results[k].latency)};
+    end
+    $display("MEASURE make test: ring_uncovered_fence_stream_cached, %s: %0d loads, %0d reads, %0d fences, at most %0d fences during one load, reads/first read/cycles per load%s",
+             label, results.size(), reads, fences, worst_overlap, per_load);
+    if (!fencing) return;
+
+    check_fence_bound($sformatf("ring_uncovered_fence_stream_cached, %s", label), first_fence, bound_of(kind));
+    if (outside != 0)
+      env.error($sformatf("ring_uncovered_fence_stream_cached: %s, %0d of %0d fences reached the walker pool outside a walk read",
+                          label, outside, fences));
+    if (fences < loads.size())
+      env.error($sformatf("ring_uncovered_fence_stream_cached: %s, only %0d fences during %0d loads", label, fences,
+                          loads.size()));
+
+    // Two arrivals during one walk overwrite a descriptor that its holders watch
+    if (worst_overlap < 2)
+      env.error($sformatf("ring_uncovered_fence_stream_cached: %s, no load saw two fences", label));
+  endtask
+
+  // The reads of a walk depend on the inserts of earlier walks, so an insert
+  // dropped by a fence shows as more reads in a later load
+  function automatic void cached_compare(string label, cached_load_t quiet[$], cached_load_t fenced[$]);
+    foreach (fenced[k]) begin
+      if (!fenced[k].done || !quiet[k].done) continue;
+      if (fenced[k].reads != quiet[k].reads || fenced[k].walk != quiet[k].walk ||
+          fenced[k].start > quiet[k].start + 1 || quiet[k].start > fenced[k].start + 1)
+        env.error($sformatf("ring_uncovered_fence_stream_cached: %s, load %0d of %h made %0d reads in %0d cycles (first read at %0d) during %0d fences, %0d reads in %0d cycles (first read at %0d) without fences",
+                            label, k, fenced[k].req.va, fenced[k].reads, fenced[k].latency, fenced[k].start,
+                            fenced[k].fences, quiet[k].reads, quiet[k].latency, quiet[k].start));
+    end
+  endfunction
+
+  // Every walk after the first of a world must gain from the walk caches
+  function automatic void cached_savings(string label, cached_load_t quiet[$]);
+    for (int k = 1; k < quiet.size(); k++) begin
+      if (quiet[k].done && quiet[k].reads >= quiet[k].model_reads)
+        env.error($sformatf("ring_uncovered_fence_stream_cached: %s, load %0d made %0d reads, the model walks it with %0d, so the walk caches were not used",
+                            label, k, quiet[k].reads, quiet[k].model_reads));
+    end
+  endfunction
+
+  task automatic test_ring_uncovered_fence_stream_cached();
+    sst_fence_kind_e  nested_kinds[$];
+    sst_pt_space      space;
+    sst_lookup_req_t  loads[$];
+    cached_load_t     quiet[$];
+    cached_load_t     fenced[$];
+
+    header_load();
+    env.keep_finished     = 1'b1;
+    env.axi.log_enable    = 1'b1;
+    env.axi.latency_min   = CACHED_READ_LATENCY;
+    env.axi.latency_max   = CACHED_READ_LATENCY;
+    env.axi.ready_percent = 100;
+
+    // Two-stage worlds, each its own VM: the baseline first, then one per kind.
+    // Every virtualized translation is covered by FENCE_G_ALL, which gets a
+    // single-stage world below.
+    space = builder.new_guest_space(builder.new_vm(MODE_SV39, VMID_W'(14'h0c60)), MODE_SV48, ASID_W'(16'h0c60));
+    cached_world(space, loads);
+    cached_run("two-stage, no fences", space, loads, 1'b0, FENCE_VS_ALL, quiet);
+    cached_savings("two-stage, no fences", quiet);
+
+    nested_kinds = '{FENCE_VS_VA_ASID, FENCE_VS_ASID, FENCE_VS_VA, FENCE_VS_ALL, FENCE_G_GPA, FENCE_G_VMID};
+    foreach (nested_kinds[n]) begin
+      string label;
+      space = builder.new_guest_space(builder.new_vm(MODE_SV39, VMID_W'(14'h0c61 + n)), MODE_SV48,
+                                      ASID_W'(16'h0c61 + n));
+      label = $sformatf("two-stage, %s", nested_kinds[n].name());
+      cached_world(space, loads);
+      cached_run(label, space, loads, 1'b1, nested_kinds[n], fenced);
+      cached_compare(label, quiet, fenced);
+    end
+
+    // Single-stage worlds under FENCE_G_ALL
+    space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0c70));
+    cached_world(space, loads);
+    cached_run("single-stage, no fences", space, loads, 1'b0, FENCE_G_ALL, quiet);
+    cached_savings("single-stage, no fences", quiet);
+
+    space = builder.new_host_space(MODE_SV48, ASID_W'(16'h0c71));
+    cached_world(space, loads);
+    cached_run("single-stage, FENCE_G_ALL", space, loads, 1'b1, FENCE_G_ALL, fenced);
+    cached_compare("single-stage, FENCE_G_ALL", quiet, fenced);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   initial begin
@@ -1613,6 +1923,7 @@ module sst_tb_tests
       "fence_type_precision":               test_fence_type_precision();
       "ring_reserved_kind":                 test_ring_reserved_kind();
       "ring_uncovered_fence_stream":        test_ring_uncovered_fence_stream();
+      "ring_uncovered_fence_stream_cached": test_ring_uncovered_fence_stream_cached();
       "spike_walks":                        test_spike_walks();
       "axi_sixteen_outstanding":            test_axi_sixteen_outstanding();
       "ring_ad_write_slow_response":        test_ring_ad_write_slow_response();
