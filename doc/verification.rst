@@ -187,12 +187,23 @@ memory traffic or a case that only a narrow timing window reaches.
      - With the last core alone in its own domain making nested loads whose
        walks take 24 reads each, and core 0 fencing in the cycle after each
        acknowledgment with fences that cannot cover them (a VMID with no VM,
-       a host ASID, all host VS-stage), a load takes more than twice the
+       a host ASID, all host VS-stage, the loads' own ASID at an address in
+       another 512 GiB range), a load takes more than twice the
        worst latency measured without fences, fewer than one load per 1.25
        such latencies completes during a 3,000-cycle stream, or a fence is
        acknowledged after 64 cycles. A stream that covers the loads may drop
        them, and each must complete within two walks and two fences after
        the stream stops.
+   * - ``ring_uncovered_fence_stream_cached``
+     - default, small
+     - With the walk caches and the L2 on, loads that share their upper table
+       levels, and a fence of each kind timed to reach the walker pool while
+       a read of the walk waits, aimed near the loads but covering none of
+       them (another ASID, another VM or the host), a load fails to complete,
+       makes a different number of reads than the same load with no fences,
+       takes more than one cycle longer to its first read or any longer from
+       it to its answer, or a later load of a group makes as many reads as the
+       reference model's full walk.
    * - ``axi_first_id_after_reset``
      - default, small, odd
      - A walker makes no access after one of the resets, or a walker that a
@@ -570,8 +581,14 @@ by name, and the builds they run on are those of the test list.
      - none
    * - A retired descriptor that a request watches is overwritten, and drops
        the request only when it covers the request's key
-     - ``ring_uncovered_fence_stream``, ``unit-epoch``, ``unit-l1``, ``unit-l2``
+     - ``ring_uncovered_fence_stream``, ``ring_uncovered_fence_stream_cached``, ``unit-epoch``, ``unit-l1``,
+       ``unit-l2``
      - ``sst_walk_watch``: ``c_evict_may_cover``, ``c_evict_cannot_cover``
+   * - An address fence of a walk's own ASID outside the walk's request key
+       leaves the walk unmarked, and a walk fault is tested at the L1 with
+       the request key
+     - ``ring_uncovered_fence_stream``, ``pbmt_ad_write_bound``, ``unit-walker``, ``unit-l1``
+     - ``sst_walker_pool``: ``c_address_in_key``, ``c_address_outside_key``
    * - An invalidation arrives in the cycle a walk's last PTE returns
      - ``ring_fence_at_last_pte``
      - ``sst_walker_pool``: ``c_mark_at_last_pte``

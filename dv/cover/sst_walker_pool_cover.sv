@@ -21,6 +21,7 @@ module sst_walker_pool_cover
     input sst_walk_ctx_t   [N_WALKERS-1:0]      ctx_walk,
     input sst_mem_req_t                         pool_axi_req,
     /* verilator lint_on UNUSEDSIGNAL */
+    input sst_ctx_state_e  [N_WALKERS-1:0]      ctx_state,
     input logic            [N_WALKERS-1:0]      ctx_rd,
     input logic            [N_WALKERS-1:0]      ctx_mark_held,
     input logic            [N_WALKERS-1:0]      ctx_alloc,
@@ -51,6 +52,24 @@ module sst_walker_pool_cover
     ring_pool_msg_valid && kind == FENCE_G_VMID);
   c_fence_g_all : cover property (@(posedge clk) disable iff (!rst_n)
     ring_pool_msg_valid && kind == FENCE_G_ALL);
+
+  // ---------------------------------------------------------------------------
+  // Address message against a walk of its ASID
+  // ---------------------------------------------------------------------------
+  // It marks the walk only when its address lies in the range of the walk's
+  // widest leaf.
+  logic [N_WALKERS-1:0] same_asid;
+
+  for (genvar walker = 0; walker < N_WALKERS; walker++) begin : g_same_asid
+    assign same_asid[walker] = ring_pool_msg_valid && kind == FENCE_VS_VA_ASID
+        && ctx_state[walker] != CTX_FREE && sst_fence_scope(ring_pool_msg.fence, ctx_walk[walker].req.ctx)
+        && ctx_walk[walker].req.ctx.asid == ring_pool_msg.fence.asid;
+  end
+
+  c_address_in_key : cover property (@(posedge clk) disable iff (!rst_n)
+    |(same_asid & ctx_mark_held));
+  c_address_outside_key : cover property (@(posedge clk) disable iff (!rst_n)
+    |(same_asid & ~ctx_mark_held));
 
   // ---------------------------------------------------------------------------
   // Mark in the cycle of the last PTE
@@ -134,6 +153,7 @@ bind sst_walker_pool sst_walker_pool_cover #(
     .axi_pool_rd         (axi_pool_rd),
     .pool_slice_rsp      (pool_slice_rsp),
     .ctx_walk            (ctx_walk),
+    .ctx_state           (ctx_state),
     .ctx_rd              (ctx_rd),
     .ctx_mark_held       (ctx_mark_held),
     .ctx_alloc           (ctx_alloc),

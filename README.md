@@ -290,7 +290,7 @@ below, each with its reason.
 - The CPU time of `make ci` depends on the machine's load, so the figure of one run is not a bound. With a layout sharing the machine for part of the run, `.ci/run` took 10,433 and 11,070 CPU s for 173 and 175 checks.
 - Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the 29 runs added since only seven small-build runs of the fence-stream change (`ring_uncovered_fence_stream`, `os_nested`, `os_host`, `ring_walk_result_after_retire`, `ring_walk_cache_insert_race`, `slice_walk_result_in_arrival_cycle`, `ring_resend_same_page`) were run on two further seeds (9101 and 9102, `TOP_SEED`), and all 14 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
-- A fence stream of a request's own address space drops it on every overwrite of a watched descriptor, because an overwritten descriptor is tested against the request's widest possible leaf (1 GiB for an Sv39 first stage and for a G-stage-only request over Sv39x4, 512 GiB otherwise) and its context, not against the result, so a load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, addresses in the same 1 GiB or 512 GiB range, all G-stage translations, or a GPA fence of its VMID or of all VMIDs) completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase).
+- A fence stream of a request's own address space drops it at every fence, because the walker pool marks a walk, and an overwritten descriptor drops a request, when the fence covers the request's widest possible leaf (1 GiB for an Sv39 first stage and for a G-stage-only request over Sv39x4, 512 GiB otherwise) in its context, not only when it covers the result. A load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, addresses in the same 1 GiB or 512 GiB range, all G-stage translations, or a GPA fence of its VMID or of all VMIDs) therefore completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase). Where the fences do cover its translation, a walk that spans one of their acknowledgments cannot be used, so there the wait for a gap is required.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
 - The slice's macros have `wmask_in` tied high, because one mask bit would reach 58 to 170 pins, a net that synthesis cannot buffer before placement, so each entry drives the write enables of its own tiles and is padded to whole macro columns, which costs about 2,200 um2 with the 162-bit entry of release 1.0 (`synth-slice`, by the Liberty areas of its macros). The padding of the present 170-bit entry is smaller and not measured.
 - Every slice done takes one more cycle (address 3 or 4 cycles, ASID 129 or 130), because the duplicate tags are read in the cycle after the read slot is chosen.
@@ -305,7 +305,7 @@ below, each with its reason.
 - The fault-log overflow counter is saturated at the top level only on the small build (`top-small-regs_log_saturation`), because on the default build the test takes 329 CPU s (`make top-default-regs_log_saturation`, which CI does not run), and the random tests keep every core in one shootdown domain (only `regs_domains` splits them).
 - The Spike replay sends one touch at a time from one core, with one ASID and one VMID per program, no access-fault case and no fence, and Spike reports no page size or memory type, so the NAPOT form, the memory type and the AxCACHE of its walks are checked against the reference model only.
 - The OS model keeps the sixteen PTEs of a NAPOT region equal but for A and D, so no test builds a region whose PTEs disagree, and the scoreboard accepts an answer resting on another PTE of the region only when the request's own PTE gives the same outcome, which is stricter than the privileged Svnapot chapter.
-- `pbmt_ad_write_bound` excuses a same-ASID fence from the 64-cycle bound when the A/D write was on the bus at any time between the fence's earliest possible arrival at the walker pool and its acknowledgment, because the testbench cannot see the cycle a fence that waited for a ring slot reached the pool, so that test's check is looser than the specification's rule.
+- `pbmt_ad_write_bound` excuses a fence that covers the store's request key (the hypervisor's GPA fence, or a same-ASID fence in the store's 1 GiB range) from the 64-cycle bound when the A/D write was on the bus at any time between the fence's earliest possible arrival at the walker pool and its acknowledgment, because the testbench cannot see the cycle a fence that waited for a ring slot reached the pool, so that test's check is looser than the specification's rule.
 - The L2 keeps a first-stage NAPOT form in its duplicate tags that no test can observe while the NAPOT piece clear of the invalidation engine exists, because that clear removes every entry the form would add to the row compare, so its mutant survives and is not in the table.
 - `merged_ad_denied_hw_ad_off` reaches its case in a window one or two cycles wide, set by the walk's last steps and the four-cycle APB write, so a change of that timing fails the test until its leads are moved.
 - `fence_type_precision` does not check the GPA type in the L1s and slices or the non-leaf walk-cache entries under the address types, because the specification makes them conservative, nor whether a stage-1 fence on a VMID covers its G-stage-only translations, which the specification does not state.
