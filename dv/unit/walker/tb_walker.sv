@@ -164,6 +164,7 @@ module tb_walker
   longint unsigned rd_cycle[N_IDS];
   longint unsigned wr_cycle[N_IDS];
   longint unsigned withdrawn_cycle[MAX_WALKERS];
+  addr_t           bus_write_addr[MAX_WALKERS];
 
   // Memory types the model expects on each address since the map was last
   // cleared, one bit per type. A directed walk alone must touch predicted
@@ -259,9 +260,10 @@ module tb_walker
                      && pool_axi_mark[req.walker]) begin
           mark_kept_count++;
         end else if (cycle >= pending[entry].accepted + longint'(write_present_delay)) begin
-          pending[entry].presented = 1;
-          pending[entry].due       = cycle + longint'($urandom_range(latency_max, 1));
-          held[req.walker]         = 1'b1;
+          pending[entry].presented   = 1;
+          pending[entry].due         = cycle + longint'($urandom_range(latency_max, 1));
+          held[req.walker]           = 1'b1;
+          bus_write_addr[req.walker] = addr_t'(req.addr);
           presented_count++;
         end
       end
@@ -386,15 +388,46 @@ module tb_walker
   assign ring_pool_msg = accept_message ? message_next : ring_msg_q;
 
   // Done pulses two cycles after each message, for its issuer, unless a
-  // write was on the bus in the cycle after the message. Then it may wait,
-  // but only until the cycle after the last such write is answered, and it
-  // ends a wait only in the cycle after one of them is answered.
-  longint unsigned done_arrival[MAX_CORES];
-  longint unsigned done_cycle[MAX_CORES];
-  bit              done_waiting[MAX_CORES];
+  // write of a walk that the message may cover was on the bus in the cycle
+  // after the message. Then it may wait, but only until the cycle after the
+  // last such write is answered, and it ends a wait only in the cycle after
+  // one of them is answered.
+  longint unsigned      done_arrival[MAX_CORES];
+  longint unsigned      done_cycle[MAX_CORES];
+  bit                   done_waiting[MAX_CORES];
+  sst_fence_t           done_fence[MAX_CORES];
   logic [N_WALKERS-1:0] done_held[MAX_CORES];
   logic [N_WALKERS-1:0] held_prev;
-  int              done_late;
+  int                   done_late;
+  int                   held_uncovered;
+  int                   held_unknown;
+  int                   last_issuer;
+
+  // A write on the bus is the A/D update of an outstanding walk whose model
+  // updates name its address. A write of no known walk holds no done.
+  function automatic logic [N_WALKERS-1:0] covered_writes(sst_fence_t fence, logic [N_WALKERS-1:0] held);
+    logic [N_WALKERS-1:0] covered;
+    walk_item             live[$];
+    covered = '0;
+    foreach (outstanding[slice, mshr]) begin
+      if (outstanding[slice][mshr] != null) live.push_back(outstanding[slice][mshr]);
+    end
+    for (int walker = 0; walker < N_WALKERS; walker++) begin
+      bit known;
+      if (!held[walker]) continue;
+      known = 0;
+      foreach (live[entry]) begin
+        foreach (live[entry].updates[index]) begin
+          if ((live[entry].updates[index].addr >> 3) != (bus_write_addr[walker] >> 3)) continue;
+          known = 1;
+          if (walk_may_cover(fence, live[entry].req.ctx, live[entry].req.vpn)) covered[walker] = 1'b1;
+        end
+      end
+      if (!known) held_unknown++;
+      else if (!covered[walker]) held_uncovered++;
+    end
+    return covered;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,14 +435,16 @@ module tb_walker
       held_prev  = '0;
       foreach (done_waiting[issuer]) done_waiting[issuer] = 0;
     end else begin
+      if (message_seen_valid && cycle == message_seen + 1 && done_waiting[last_issuer]) begin
+        done_held[last_issuer] = covered_writes(done_fence[last_issuer], axi_pool_wr_held);
+      end
       for (int issuer = 0; issuer < MAX_CORES; issuer++) begin
-        if (done_waiting[issuer] && cycle == done_arrival[issuer] + 1) done_held[issuer] = axi_pool_wr_held;
         if (pool_ring_done[issuer]) begin
           if (!done_waiting[issuer]) $fatal(1, "done %0h without a message", pool_ring_done);
           if (cycle < done_arrival[issuer] + 2) $fatal(1, "done for issuer %0d before the marks", issuer);
           if (cycle > done_arrival[issuer] + 2) begin
             if ((done_held[issuer] & ~held_prev) == '0 || done_held[issuer] == '0)
-              $fatal(1, "done for issuer %0d late with no write answered before it", issuer);
+              $fatal(1, "done for issuer %0d late with no write of a covered walk answered before it", issuer);
             done_late++;
           end
           done_waiting[issuer] = 0;
@@ -417,13 +452,16 @@ module tb_walker
           done_count++;
         end else if (done_waiting[issuer] && cycle >= done_arrival[issuer] + 2
                      && (done_held[issuer] & held_prev) == '0) begin
-          $fatal(1, "no done for issuer %0d after the message at cycle %0d", issuer, done_arrival[issuer]);
+          $fatal(1, "no done for issuer %0d after the message at cycle %0d, no write of a covered walk held", issuer,
+                 done_arrival[issuer]);
         end
       end
       if (ring_pool_msg_valid) begin
         if (done_waiting[ring_pool_msg.issuer]) $fatal(1, "second message of issuer %0d", ring_pool_msg.issuer);
         done_waiting[ring_pool_msg.issuer] = 1;
         done_arrival[ring_pool_msg.issuer] = cycle;
+        done_fence[ring_pool_msg.issuer]   = ring_pool_msg.fence;
+        last_issuer                        = int'(ring_pool_msg.issuer);
         message_seen       = cycle;
         message_seen_valid = 1;
       end
@@ -2923,6 +2961,14 @@ module tb_walker
     return -1;
   endfunction
 
+  // ID of a write on the bus of any walker, or -1
+  function automatic int bus_write_id();
+    for (int walker = 0; walker < N_WALKERS; walker++) begin
+      if (write_waiting(walker, 1) >= 0) return write_waiting(walker, 1);
+    end
+    return -1;
+  endfunction
+
   task automatic hold_walker(int walker, bit on);
     hold_read[walker]               = on;
     hold_read[walker + MAX_WALKERS] = on;
@@ -2965,10 +3011,19 @@ module tb_walker
     int       kept;
     longint unsigned due;
     longint unsigned message_cycle;
+    addr_t           guest_root;
+    addr_t           guest_slot;
+    sst_ctx_t        guest;
+    sst_fence_t      other_vm[$];
+    int              uncovered;
 
     $display("draining reads and held writes");
     root = builder.host_pages(1);
     ctx  = host_ctx(MODE_SV39, root);
+    guest_root = builder.host_pages(1);
+    guest      = guest_ctx(MODE_SV39, guest_root, MODE_BARE, 0);
+    other_vm   = '{fence_of(FENCE_G_VMID, 1, 6, 0), fence_of(FENCE_VS_ASID, 1, 6, 2),
+                   fence_of(FENCE_G_GPA, 1, 6, 0, 64'h0d19_0000)};
     for (int page = 0; page < 16; page++) begin
       void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00d00 + page, 0, make_pte('h7_0d00 + page, LEAF_RWX)));
     end
@@ -3190,6 +3245,42 @@ module tb_walker
     clear_holds();
     $display("  write on the bus of an unmarked walk: done two cycles after the message, walk completed");
 
+    // The A/D write of a guest walk on the bus leaves the done of messages
+    // scoped to another VMID on time, its own ASID included.
+    flush_caches();
+    guest_slot = builder.map(0, 0, guest_root >> 12, MODE_SV39, 'h00d19, 0, make_pte('h7_0d19, V | R | W));
+    for (int id = 0; id < N_IDS; id++) hold_write[id] = 1;
+    item = queue_walk(guest, 'h00d19, ACCESS_STORE, PRIV_S, 0, 0, 0, 0);
+    waited = 0;
+    while (bus_write_id() < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "no write on the bus");
+    end
+    first     = bus_write_id();
+    uncovered = held_uncovered;
+    foreach (other_vm[index]) begin
+      send_message(other_vm[index], index);
+      message_cycle = done_arrival[index];
+      waited = 0;
+      while (done_waiting[index]) begin
+        @(negedge clk);
+        if (++waited > 10) $fatal(1, "done held by the write of a walk of another VMID");
+      end
+      if (done_cycle[index] != message_cycle + 2 || bus_write_id() != first)
+        $fatal(1, "%s for VMID 6: done in cycle %0d for the message in cycle %0d, write %0d on the bus",
+               other_vm[index].kind.name(), done_cycle[index], message_cycle, bus_write_id());
+    end
+    if (held_uncovered != uncovered + other_vm.size())
+      $fatal(1, "%0d of %0d messages saw the guest write as uncovered", held_uncovered - uncovered, other_vm.size());
+    release_write[first] = 1;
+    wait_idle();
+    foreach (other_vm[index]) retire(index);
+    if (item.dropped || item.got.fault != FAULT_NONE || !mem.read(guest_slot)[6] || !mem.read(guest_slot)[7])
+      $fatal(1, "guest walk beside messages of another VMID: %s, PTE %0h", out_text(item.got), mem.read(guest_slot));
+    clear_holds();
+    $display("  write on the bus of a walk of another VMID: done two cycles after %0d messages, walk completed",
+             other_vm.size());
+
     // The same write, its walk marked by one message, holds that message's
     // done only. A message from another issuer that does not mark the walk
     // is done on time while the first still waits.
@@ -3342,6 +3433,8 @@ module tb_walker
              log_count[LOG_AD_RETRY]);
     $display("%0d dropped results checked, %0d done pulses (%0d held by a write), offer unmodelled in %0d cycles",
              drop_count, done_count, done_late, offer_skipped);
+    $display("writes on the bus at a message: %0d of uncovered walks, %0d of no known walk", held_uncovered,
+             held_unknown);
     $display("%0d walk results checked", checked);
     $display("RESULT: PASS walker");
     $finish;

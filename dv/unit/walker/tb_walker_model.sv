@@ -46,6 +46,40 @@ package tb_walker_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Walks a message may cover
+  // ---------------------------------------------------------------------------
+  // The leaf of a walk in progress is not known yet, so the walk is tested
+  // by its request: its own context and page, never global, within the
+  // widest first-stage leaf its modes allow (1 GiB for an Sv39 first stage
+  // and for an Sv39x4 G stage alone, else 512 GiB). A stage-1 type of a VM
+  // may or may not take that VM's walks with the first stage Bare, and those
+  // count as covered.
+  function automatic bit walk_may_cover(sst_fence_t fence, sst_ctx_t ctx, logic [VPN_W-1:0] vpn);
+    bit               g_only;
+    bit               in_scope;
+    bit               same_asid;
+    bit               in_range;
+    int               level;
+    logic [VPN_W-1:0] fence_vpn;
+    g_only    = ctx.virt && ctx.s1_mode == MODE_BARE;
+    level     = (ctx.s1_mode == MODE_SV39 || (g_only && ctx.g_mode == MODE_SV39)) ? 2 : 3;
+    fence_vpn = VPN_W'(fence.addr >> 12);
+    in_scope  = fence.virt ? (ctx.virt && ctx.vmid == fence.vmid) : !ctx.virt;
+    same_asid = g_only || ctx.asid == fence.asid;
+    in_range  = g_only || (vpn >> (9 * level)) == (fence_vpn >> (9 * level));
+    case (fence.kind)
+      FENCE_VS_VA_ASID: return in_scope && same_asid && in_range;
+      FENCE_VS_ASID:    return in_scope && same_asid;
+      FENCE_VS_VA:      return in_scope && in_range;
+      FENCE_VS_ALL:     return in_scope;
+      FENCE_G_GPA:      return ctx.virt && (fence.all_vmids || ctx.vmid == fence.vmid);
+      FENCE_G_VMID:     return ctx.virt && ctx.vmid == fence.vmid;
+      FENCE_G_ALL:      return ctx.virt;
+      default:          return 0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Sparse memory with error and competing-writer controls
   // ---------------------------------------------------------------------------
   class tb_memory;
