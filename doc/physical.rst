@@ -239,7 +239,7 @@ Ports                                                           Slice ps  Input 
 ``hit_dirty``                                                   769.1     n/a     35 %    bank select, miss decision and MSHR join
 ``hit_covered``                                                 583.2     n/a     30 %    covered-hit test, miss decision and MSHR join
 ``hit_entry``                                                   328.1     n/a     20 %    bank select into the lookup response flops
-``hit_way``                                                     232.3     n/a     10 %    bank select into the MSHR way reference
+``hit_way``                                                     232.3     n/a     15 %    bank select into the MSHR way reference
 ``fill_way_used``                                               240.1     n/a     10 %    duplicate-tag write flops
 ``scan_valid``, ``scan_ctx_tag``                                50.2      n/a     30 %    invalidation engine flops
 ==============================================================  ========  ======  ======  =============================================
@@ -257,7 +257,12 @@ to ``hit`` (10 %, 1,104.6 ps in the bank and 35 %, 270 ps to spare), and
 ``fill_entry`` to ``fill_way_used`` takes 20 %, 710.7 ps and 10 % (1,039 ps
 to spare), before the 75 ps allowance at each end (``synth-slice``, timed by
 hand). Bank inputs take a 1.5 % minimum delay, because none changes earlier
-than 43.2 ps at the fast corner in the same timing.
+than 43.2 ps at the fast corner in the same timing. The scan row takes 2 %,
+because the 4 KiB bank passes it to ``scan_valid`` through a path shorter
+than the two allowances and minimums at its ends: its routed run 5 misses
+hold at BC there by 3.4 ps with 1.5 % (``pnr-bank``) and meets it by 9.1 ps
+with 2 % (``pnr-ports-bank``), and the core's scan row outputs keep 30.0 ps
+of hold at BC (``pnr-ports-slice``).
 Bank outputs hold for 1.5 % (1 % for ``fill_way_used``), the input minimum
 of the slice core, so both sides of the boundary cover the skew allowance.
 The scan outputs carry 30 %, because the routed 4 KiB bank meets a 5 % share
@@ -269,22 +274,24 @@ The slice core's bank ports (``slice_bank_*`` and ``bank_slice_*``) take
 the rest of the period left by the bank port budgets. A core output must
 reach the bank by the bank input's share (85 % output delay for
 ``slice_bank_read_*``), and a core input arrives when the bank output's share
-is left (65 % for ``bank_slice_hit``). Outputs hold for the bank's 1.5 %
-input minimum, and inputs take the 1.5 % (1 % for the fill way) for which
+is left (65 % for ``bank_slice_hit``). Outputs hold for the bank's input
+minimum (1.5 %, 2 % for the scan row), and inputs take the 1.5 % (1 % for the fill way) for which
 every bank holds its outputs. These ports take no skew allowance, because
 the bank's run widened its port delays by 75 ps, which covers the skew
 between the two ends of a path that crosses the boundary once.
 
-Four bank ports give the slice core 5 % more than the budget rule above,
-because the routed slice core (run 3, ``pnr-slice``) misses setup at WC on
-them with the rule's shares, and the bank's compare and select fit the smaller share.
-Re-timed against these shares with ``make pnr-ports-slice``, that routed core
-meets every path at both corners, with 7.4 ps of setup slack at WC on
-``bank_slice_hit`` into the lookup response flops, and the 4 KiB bank is laid
-out with them (run 4, ``pnr-bank``). The shares by the rule (before) and the
-present ones (after) are listed below with the routed WC setup slack of each
-side on the port, the core's at both shares and the bank's at the present
-one (``pnr-ports-bank``).
+Five bank ports give the slice core 5 % more than the budget rule above,
+because the routed slice core misses setup at WC on them with the rule's
+shares (``pnr-slice``, run 3 for the first four and run 4 for ``hit_way``),
+and the bank's compare and select fit the smaller share. Re-timed against
+these shares with ``make pnr-ports-slice``, the routed core of run 4 meets
+every path at both corners, with 29.1 ps of setup slack at WC from the MSHR's
+fill way reference to ``slice_bank_fill_way_forced``. The shares by the rule
+(before) and the present ones (after) are listed below with the routed WC
+setup slack of each side on the port, the core's at both shares and the
+bank's at the present one (``pnr-ports-bank``). The first four rows are of
+the core's run 3 and the bank's run 4, and the ``hit_way`` row of the core's
+run 4 and the bank's run 5.
 
 ==========================  ============  ===========  ===========  ==========  ===========
 Port (bank side)            Share before  Share after  Core before  Core after  Bank after
@@ -293,6 +300,7 @@ Port (bank side)            Share before  Share after  Core before  Core after  
 ``hit_covered`` (out)       25 %          30 %         -49.0 ps     76.0 ps     96.6 ps
 ``inval_clear_hits`` (in)   40 %          45 %         -102.6 ps    22.4 ps     692.1 ps
 ``fill_cancel`` (in)        60 %          65 %         -86.4 ps     38.6 ps     75.4 ps
+``hit_way`` (out)           10 %          15 %         -3.7 ps      121.3 ps    299.4 ps
 ==========================  ============  ===========  ===========  ==========  ===========
 
 The 2 MiB bank has the same ports and budgets, with which its run 3 is laid
@@ -314,11 +322,11 @@ regs    40 % utilization  2 um         M4 and M5   57.8 x 57.8    45.6 %      ``
 ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``pnr-ring``
 axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
-l1      40 % utilization  2 um         M4 and M5   106.7 x 106.7  45.6 %      ``pnr-l1``
+l1      40 % utilization  2 um         M4 and M5   103.9 x 103.9  45.7 %      ``pnr-l1``
 pool    40 % utilization  2 um         M4 and M5   126.7 x 126.7  42.2 %      ``pnr-pool``
-bank    40 % utilization  4 um         M4 and M5   182.1 x 182.1  41.3 %      ``pnr-bank``
+bank    40 % utilization  4 um         M4 and M5   188.7 x 188.7  41.5 %      ``pnr-bank``
 bank2m  40 % utilization  4 um         M4 and M5   104.1 x 104.1  42.4 %      ``pnr-bank2m``
-slice   40 % utilization  4 um         M4 and M5   177.4 x 177.4  43.0 %      ``pnr-slice``
+slice   40 % utilization  4 um         M4 and M5   181.9 x 181.9  42.7 %      ``pnr-slice``
 ======  ================  ===========  ==========  =============  ==========  ==============
 
 The ring's 1,241 signal pins fill
@@ -478,29 +486,30 @@ axi     3    WC      12,371  1,769.6     329.1   0.0        59.0   0.0       1,4
 axi     3    BC      12,371  1,769.6     543.8   0.0        3.2    0.0       1,564.0   10.7     6,944 s    4.3 GB       ``pnr-axi``
 xbar    6    WC      20,554  1,933.5     49.9    0.0        98.5   0.0       1,486.2   98.5     2,168 s    13.6 GB      ``pnr-xbar``
 xbar    6    BC      20,554  1,933.5     363.1   0.0        6.1    0.0       1,586.6   24.5     2,168 s    13.6 GB      ``pnr-xbar``
-l1      5    WC      37,208  4,782.6     65.6    0.0        68.5    0.0       1,157.5   84.0     2,711 s    12.5 GB      ``pnr-l1``
-l1      5    BC      37,208  4,782.6     326.0   0.0        11.8    0.0       1,433.7   17.3     2,711 s    12.5 GB      ``pnr-l1``
+l1      6    WC      34,233  4,547.2     49.4    0.0        74.4   0.0       1,031.6   124.0    3,183 s    12.0 GB      ``pnr-l1``
+l1      6    BC      34,233  4,547.2     327.4   0.0        11.5   0.0       1,365.9   32.1     3,183 s    12.0 GB      ``pnr-l1``
 pool    4    WC      40,996  6,326.5     123.1   0.0        51.1   0.0       1,276.1   78.8     2,290 s    15.7 GB      ``pnr-pool``
 pool    4    BC      40,996  6,326.5     448.8   0.0        2.6    0.0       1,482.9   19.5     2,290 s    15.7 GB      ``pnr-pool``
-bank    4    WC      48,558  12,481.8    14.4    0.0        77.6   0.0       1,012.6   80.1     3,911 s    18.7 GB      ``pnr-bank``
-bank    4    BC      48,558  12,481.8    320.4   0.0        6.7    0.0       1,319.7   14.3     3,911 s    18.7 GB      ``pnr-bank``
+bank    5    WC      56,157  13,554.8    8.4     0.0        71.2   0.0       971.8     100.4    6,936 s    21.9 GB      ``pnr-ports-bank``
+bank    5    BC      56,157  13,554.8    311.7   0.0        9.1    0.0       1,309.3   31.5     6,936 s    21.9 GB      ``pnr-ports-bank``
 bank2m  3    WC      20,810  3,903.2     177.9   0.0        66.0    0.0       1,101.0   77.4     2,323 s    7.5 GB       ``pnr-bank2m``
 bank2m  3    BC      20,810  3,903.2     327.4   0.0        10.4    0.0       1,406.5   17.0     2,323 s    7.5 GB       ``pnr-bank2m``
-slice   3    WC      45,834  12,324.6    7.4     0.0        54.8   0.0       1,075.8   71.1     4,050 s    18.3 GB      ``pnr-ports-slice``
-slice   3    BC      45,834  12,324.6    133.8   0.0        8.5    0.0       1,370.9   12.8     4,050 s    18.3 GB      ``pnr-ports-slice``
+slice   4    WC      49,151  12,888.8    29.1    0.0        64.5   0.0       984.1     158.0    4,285 s    19.6 GB      ``pnr-ports-slice``
+slice   4    BC      49,151  12,888.8    141.8   0.0        5.7    0.0       1,378.1   41.6     4,285 s    19.6 GB      ``pnr-ports-slice``
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
 
-The slice core's figures are those of its routed run 3 re-timed against
-the present bank shares by ``make pnr-ports-slice`` (section 3.2). Its own
-sign-off (``pnr-slice``), against the shares it was built with, routes every
-net with no router violation and misses setup at WC by 102.6 ps (-2,714.7 ps
-TNS) on 208 endpoints, every one on a path that crosses a bank boundary
-(``hit_entry``, ``hit_covered``, ``inval_clear_hits`` and ``fill_cancel``).
-Flow time is the sum of the flow's step times on a shared machine, with two
-to six threads.
-The register block's run 4 and the 2 MiB bank's run 3 ran with four
-threads and the L1's run 5 with six, on a machine shared with simulation and
-synthesis.
+The slice core's and the 4 KiB bank's figures are those of their routed runs
+re-timed against the present bank shares by ``make pnr-ports-slice`` and
+``make pnr-ports-bank`` (section 3.2), and the 2 MiB bank's run 3 meets them
+too (``pnr-ports-bank2m``). Against the shares they were built with, each
+routes every net with no router violation, and the core's own sign-off
+(``pnr-slice``) misses setup at WC by 3.7 ps on ``bank_slice_hit_way`` and
+the bank's (``pnr-bank``) misses hold at BC by 3.4 ps from ``scan_row`` to
+``scan_valid``. Flow time is the sum of the flow's step times on a shared
+machine, with two to eight threads. The register block's run 4 and the 2 MiB
+bank's run 3 ran with four threads, and the L1's run 6, the slice core's run
+4 and the 4 KiB bank's run 5 with eight, on a machine shared with simulation
+and synthesis.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on

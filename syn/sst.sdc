@@ -118,11 +118,13 @@ port_delays in  pool_axi_mark     0.65 0.015
 # follows the configuration port. The request valid is the slice's crossbar
 # port and loads only the bank's read-enable flop. The scan outputs get 30 %,
 # which the routed 4 KiB bank meets with 55.8 ps to spare, so that the slice
-# core's capture flops get the rest. The hit entry, hit covered, clear hits
-# and fill cancel ports give the slice core 5 % more than this rule, because
-# the routed core needs up to 102.6 ps more on these paths, and the bank's
-# compare and select fit the smaller shares. Input minimum delays are those
-# between units. An output holds until the slice core's own minimum for it
+# core's capture flops get the rest. The hit entry, hit way, hit covered,
+# clear hits and fill cancel ports give the slice core 5 % more than this
+# rule, because the routed core needs up to 102.6 ps more on these paths, and
+# the bank's compare and select fit the smaller shares. Input minimum delays
+# are those between units, except that the scan row holds for 2 %, because
+# the bank passes it to its scan valid outputs through a path shorter than
+# the two skew allowances and the 1.5 % minimums at its ends. An output holds until the slice core's own minimum for it
 # has passed (1.5 %, and 1 % for the fill way), so both sides of the boundary
 # cover the skew allowance.
 port_delays in  enable            0.35 0.015
@@ -136,7 +138,7 @@ port_delays in  fill_valid        0.35 0.015
 port_delays in  fill_cancel       0.65 0.015
 port_delays in  clear_valid       0.40 0.015
 port_delays in  clear_ctx_tag     0.55 0.015
-port_delays in  scan_row          0.15 0.015
+port_delays in  scan_row          0.15 0.02
 port_delays in  inval_clear_*     0.10 0.015
 port_delays in  inval_clear_hits  0.45 0.015
 port_delays in  flash_*           0.10 0.015
@@ -144,7 +146,7 @@ port_delays out hit               0.35 0.015
 port_delays out hit_dirty         0.35 0.015
 port_delays out hit_covered       0.30 0.015
 port_delays out hit_entry         0.20 0.015
-port_delays out hit_way           0.10 0.015
+port_delays out hit_way           0.15 0.015
 port_delays out fill_way_used     0.10 0.01
 port_delays out scan_*            0.30 0.015
 
@@ -155,8 +157,8 @@ port_delays out scan_*            0.30 0.015
 # ports carries the rest of the period left by the bank port budget above. A
 # core output must reach the bank by that input's share, and a core input
 # arrives when the bank's output share is left. Core outputs hold for the
-# banks' 1.5 % input minimum, and core inputs take the 1.5 % (1 % for the fill
-# way) that every bank run holds its outputs for. These ports take no skew
+# banks' input minimum (1.5 %, 2 % for the scan row), and core inputs take the
+# 1.5 % (1 % for the fill way) that every bank run holds its outputs for. These ports take no skew
 # allowance, because the bank's own run widened each of its port delays by
 # it, and one allowance covers the skew between the flops at the two ends of
 # a path that crosses the boundary.
@@ -169,7 +171,7 @@ port_delays out slice_bank_fill_valid        0.65 0.015 0
 port_delays out slice_bank_fill_cancel       0.35 0.015 0
 port_delays out slice_bank_clear_valid       0.60 0.015 0
 port_delays out slice_bank_clear_ctx_tag     0.45 0.015 0
-port_delays out slice_bank_scan_row          0.85 0.015 0
+port_delays out slice_bank_scan_row          0.85 0.02  0
 port_delays out slice_bank_inval_clear_*     0.90 0.015 0
 port_delays out slice_bank_inval_clear_hits  0.55 0.015 0
 port_delays out slice_bank_flash_*           0.90 0.015 0
@@ -177,7 +179,7 @@ port_delays in  bank_slice_hit               0.65 0.015 0
 port_delays in  bank_slice_hit_dirty         0.65 0.015 0
 port_delays in  bank_slice_hit_covered       0.70 0.015 0
 port_delays in  bank_slice_hit_entry         0.80 0.015 0
-port_delays in  bank_slice_hit_way           0.90 0.015 0
+port_delays in  bank_slice_hit_way           0.85 0.015 0
 port_delays in  bank_slice_fill_way_used     0.90 0.01  0
 port_delays in  bank_slice_scan_*            0.70 0.015 0
 
