@@ -18,15 +18,15 @@ are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
-The register block (run 4), the L1 (run 5) and the 2 MiB bank (run 3) were
-laid out from the present RTL and constraints. The other layouts were made
-from the release 1.0 RTL, before Svnapot, Svpbmt, the descriptor table shared
-by the two L1s of a core and the request-key test of an overwritten
-descriptor, so the walker pool and the slice core are timed on the present
-RTL before placement only, and the 4 KiB bank run predates the 1.5 % hold of
-its outputs. The slice-core run also predates the reserved fence kind's
-exclusion from the walk epoch of its ring node. The unit synthesis figures
-(``synth-<unit>``) are from the present RTL.
+The register block (run 4), the L1 (run 6), the walker pool (run 6), the
+4 KiB bank (run 5), the 2 MiB bank (run 3) and the slice core (run 4) were
+laid out from the present RTL, the banks and the slice core with the bank
+shares that section 3.2 gives before two of them were moved, and are re-timed
+against the present ones. The ring, memory port and crossbar layouts were
+made from the release 1.0 RTL, before the memory port's AxCACHE and the
+package's wider request, completion and fence types, so these three units
+are timed on the present RTL before placement only (``synth-ring``,
+``synth-axi``, ``synth-xbar``).
 
 The settings shared by every unit are given below.
 
@@ -323,7 +323,7 @@ ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``
 axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
 l1      40 % utilization  2 um         M4 and M5   103.9 x 103.9  45.7 %      ``pnr-l1``
-pool    40 % utilization  2 um         M4 and M5   126.7 x 126.7  42.2 %      ``pnr-pool``
+pool    40 % utilization  2 um         M4 and M5   131.0 x 131.0  42.6 %      ``pnr-pool``
 bank    40 % utilization  4 um         M4 and M5   188.7 x 188.7  41.5 %      ``pnr-bank``
 bank2m  40 % utilization  4 um         M4 and M5   104.1 x 104.1  42.4 %      ``pnr-bank2m``
 slice   40 % utilization  4 um         M4 and M5   181.9 x 181.9  42.7 %      ``pnr-slice``
@@ -422,7 +422,7 @@ register clock pin on the routed result, or for the full-size ring (run 1) on
 its global-route result with the placement estimate. The early and late
 columns give the reference flop's arrival for hold and for setup checks, and
 every figure is in ps. The L1 and pool rows are from run 3, because the
-clock trees of their standing runs (L1 run 5, pool run 4) were not measured.
+clock trees of their standing runs (L1 run 6, pool run 6) were not measured.
 
 ====  ===  ======  ======  =======  ========  =======  ======  ======  =======  ========  =======  ============
 Unit  Run  WC min  WC max  WC skew  WC early  WC late  BC min  BC max  BC skew  BC early  BC late  Target
@@ -488,8 +488,8 @@ xbar    6    WC      20,554  1,933.5     49.9    0.0        98.5   0.0       1,4
 xbar    6    BC      20,554  1,933.5     363.1   0.0        6.1    0.0       1,586.6   24.5     2,168 s    13.6 GB      ``pnr-xbar``
 l1      6    WC      34,233  4,547.2     49.4    0.0        74.4   0.0       1,031.6   124.0    3,183 s    12.0 GB      ``pnr-l1``
 l1      6    BC      34,233  4,547.2     327.4   0.0        11.5   0.0       1,365.9   32.1     3,183 s    12.0 GB      ``pnr-l1``
-pool    4    WC      40,996  6,326.5     123.1   0.0        51.1   0.0       1,276.1   78.8     2,290 s    15.7 GB      ``pnr-pool``
-pool    4    BC      40,996  6,326.5     448.8   0.0        2.6    0.0       1,482.9   19.5     2,290 s    15.7 GB      ``pnr-pool``
+pool    6    WC      45,479  6,843.8     190.5   0.0        75.4   0.0       1,204.6   102.5    3,687 s    16.7 GB      ``pnr-pool``
+pool    6    BC      45,479  6,843.8     475.5   0.0        17.5   0.0       1,429.3   34.2     3,687 s    16.7 GB      ``pnr-pool``
 bank    5    WC      56,157  13,554.8    8.4     0.0        71.2   0.0       971.8     100.4    6,936 s    21.9 GB      ``pnr-ports-bank``
 bank    5    BC      56,157  13,554.8    311.7   0.0        9.1    0.0       1,309.3   31.5     6,936 s    21.9 GB      ``pnr-ports-bank``
 bank2m  3    WC      20,810  3,903.2     177.9   0.0        66.0    0.0       1,101.0   77.4     2,323 s    7.5 GB       ``pnr-bank2m``
@@ -507,8 +507,8 @@ routes every net with no router violation, and the core's own sign-off
 the bank's (``pnr-bank``) misses hold at BC by 3.4 ps from ``scan_row`` to
 ``scan_valid``. Flow time is the sum of the flow's step times on a shared
 machine, with two to eight threads. The register block's run 4 and the 2 MiB
-bank's run 3 ran with four threads, and the L1's run 6, the slice core's run
-4 and the 4 KiB bank's run 5 with eight, on a machine shared with simulation
+bank's run 3 ran with four threads, and the L1's run 6, the walker pool's
+run 6, the slice core's run 4 and the 4 KiB bank's run 5 with eight, on a machine shared with simulation
 and synthesis.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the

@@ -244,9 +244,10 @@ through parameters that the top never sets, and the slice in parts: its 4 KiB
 bank and its core without banks at reduced sizes and its 2 MiB bank at full
 size. The configs are described in the physical design document
 (`doc/physical.rst`). The table below gives the run that stands for each
-unit. Every unit passes, the slice core as its routed run re-timed against
-the bank shares moved after it (`pnr-ports-slice`). The regs, l1 and bank2m
-rows are of the present RTL and constraints, and the others predate them
+unit. Every unit passes, the slice core and the 4 KiB bank as their routed
+runs re-timed against the bank shares moved after them (`pnr-ports-slice`,
+`pnr-ports-bank`), which the 2 MiB bank's run also meets
+(`pnr-ports-bank2m`). The ring, axi and xbar rows are of the release 1.0 RTL
 (section 5). Slacks are in ps and area in um2.
 
 | Unit | Run | Size | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
@@ -255,11 +256,11 @@ rows are of the present RTL and constraints, and the others predate them
 | axi | 3 | full | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
 | ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
 | xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
-| pool | 4 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 40996 | 6326.5 | 123.1 | 51.1 | 448.8 | 2.6 | 0 | passed | `pnr-pool` |
-| l1 | 5 | one slice port, 12 entries | 37208 | 4782.6 | 65.6 | 68.5 | 326.0 | 11.8 | 0 | passed | `pnr-l1` |
-| bank | 4 | 4 KiB bank, 4 context-table entries, 24 macros | 48558 | 12481.8 | 14.4 | 77.6 | 320.4 | 6.7 | 0 | passed | `pnr-bank` |
+| pool | 6 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 45479 | 6843.8 | 190.5 | 75.4 | 475.5 | 17.5 | 0 | passed | `pnr-pool` |
+| l1 | 6 | one slice port, 12 entries | 34233 | 4547.2 | 49.4 | 74.4 | 327.4 | 11.5 | 0 | passed | `pnr-l1` |
+| bank | 5 | 4 KiB bank, 4 context-table entries, 24 macros | 56157 | 13554.8 | 8.4 | 71.2 | 311.7 | 9.1 | 0 | passed, re-timed against the present shares; its own sign-off against the shares it was built with missed hold at BC by 3.4 ps from `scan_row` to `scan_valid` | `pnr-bank`, `pnr-ports-bank` |
 | bank2m | 3 | 2 MiB bank, full size, 16 macros | 20810 | 3903.2 | 177.9 | 66.0 | 327.4 | 10.4 | 0 | passed | `pnr-bank2m` |
-| slice | 3 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 45834 | 12324.6 | 7.4 | 54.8 | 133.8 | 8.5 | 0 | passed, re-timed against the bank shares moved after this run (`pnr-ports-slice`); its own sign-off against the earlier shares missed setup at WC by 102.6 ps on four bank-boundary ports | `pnr-slice`, `pnr-ports-slice` |
+| slice | 4 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 49151 | 12888.8 | 29.1 | 64.5 | 141.8 | 5.7 | 0 | passed, re-timed against the present shares; its own sign-off against the shares it was built with missed setup at WC by 3.7 ps on `bank_slice_hit_way` | `pnr-slice`, `pnr-ports-slice` |
 
 ## 5. Known issues
 
@@ -278,8 +279,7 @@ below, each with its reason.
 - Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`, before the 99-bit evicted-descriptor register of each table and the 4 flops it adds to each L1), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
-- `pnr-pool` on the present RTL (run 5, first attempt, 8 threads) routes with 0 DRC and meets setup (WC 114.6, BC 428.6 ps) but misses hold at BC by 4.9 ps (-17.2 ps TNS, `slice_pool_walk` to a walk-context flop) and removal at BC by 3.9 ps (`rst_n` to an arbiter flop), so the pool row of section 4 stays run 4 of the release 1.0 RTL; a run with a larger hold margin is the next attempt.
-- The walker pool, the slice core and the 4 KiB bank have not been laid out on the present RTL and constraints, because a layout of each takes 40 to 70 minutes and 16 to 20 GB (a 4 KiB bank run was stopped by the machine's memory limit in detailed routing), so the pool and slice core are timed before placement only (`synth-pool` figures predate the request-key test, `synth-slice` does not), and the 4 KiB bank's standing layout holds its outputs for 0 % rather than the 1.5 % the slice core now assumes. The register block, L1 and 2 MiB bank are laid out on the present RTL (section 4). The slice-core layout also predates the reserved fence kind's exclusion from its walk epoch.
+- The ring, memory port and crossbar layouts (section 4) are of the release 1.0 RTL, because the memory port's AxCACHE and the package's wider request, completion and fence types came after them, so on the present RTL these three units are timed before placement only (`synth-ring`, `synth-axi`, `synth-xbar`).
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `synth-top` has not been run on the present RTL, because it needs the timing model of every unit's own run and writing the L1's alone took over an hour, so its row predates the fence table's evicted-descriptor register and the crossed arrival path through the top is timed only by the L1's port budget (`synth-l1`) and the ring's output budget.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
@@ -297,7 +297,7 @@ below, each with its reason.
 - Every walk access takes one more cycle, because the memory port registers R and B, and a stalled AW or W holds back later writes, because the AW and W of one write are presented together.
 - A guest page-table page that is writable with D clear never enters the guest page-table page cache.
 - Redundant guards hide each other's loss from the unit tests: the walker pool's two walk-cache insert guards (walk marking and the epoch check), the L1's same-cycle fill check and drain drop, and the L1 slow-miss fill's in-place rewrite and overlap clearing.
-- The walker unit test's general done monitor accepts a late pool done while any write is held; only its directed drain cases and the pool checker's `a_done_unless_held` require a held write of a walk that the late issuer's message marked, and that assertion restates the pool's own hold logic except for the arrival-cycle write.
+- The walker unit test matches a write on the bus to its walk by the PTE address, so a write to an A/D PTE that two outstanding walks share counts as covered when either walk is, and its general done monitor does not check that a covered held write delays the done, which only its directed drain cases and the pool checker's `a_done_unless_held` require. That assertion restates the pool's own hold logic except for the arrival-cycle write.
 - The walker unit test's offer model does not model a walk-request ready lost to a walker whose two IDs both drain, because it follows the design's offer while any walker has accesses on both IDs, so a directed drain test checks that no ready is offered then.
 - The walker unit test sees only the memory port's one error bit and runs only the default build's 4 slices and 8 walkers, so a drained read answered with SLVERR or DECERR is checked only at the top level (`axi_drain_errors`) and in the memory port's unit test, and the pool's ready offer with one slice or two walkers only at the top level.
 - `slice_walk_result_in_arrival_cycle` and `slice_row_collision` cannot force the exact same-cycle fill and same-row cases, because the top level cannot see which entry or row a slice reads, so those cases are covered in `unit-l2`.
