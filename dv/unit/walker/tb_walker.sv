@@ -115,6 +115,8 @@ module tb_walker
     longint unsigned drop_after;
     bit              message_on_send;
     longint unsigned accepted;
+    bit              key_covered;
+    longint unsigned key_covered_at;
   endclass
 
   walk_item send_queue[N_SLICES][$];
@@ -597,6 +599,21 @@ module tb_walker
     checked++;
   endfunction
 
+  // Walks in progress whose request key a message covers, the walk accepted
+  // in the arrival cycle included. A walk may come back dropped only after
+  // such a message.
+  function automatic void note_key_cover(sst_fence_t fence);
+    walk_item live[$];
+    foreach (outstanding[slice, mshr]) begin
+      if (outstanding[slice][mshr] != null) live.push_back(outstanding[slice][mshr]);
+    end
+    foreach (live[index]) begin
+      if (live[index].key_covered || !walk_may_cover(fence, live[index].req.ctx, live[index].req.vpn)) continue;
+      live[index].key_covered    = 1;
+      live[index].key_covered_at = cycle;
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_pool_walk_valid <= '0;
@@ -641,6 +658,10 @@ module tb_walker
                                  pool_slice_rsp.mshr);
         if (!item.drop_armed || cycle <= item.drop_after) begin
           $fatal(1, "walk of vpn %0h dropped with no covering message", item.req.vpn);
+        end
+        if (!item.key_covered || cycle <= item.key_covered_at) begin
+          $fatal(1, "walk of vpn %0h dropped with no message since its acceptance covering its request key",
+                 item.req.vpn);
         end
         if (pool_slice_rsp.rewalk || pool_slice_rsp.result != '0) $fatal(1, "dropped result carries data");
         if (pool_regs_log_valid) $fatal(1, "dropped walk logged");
@@ -688,7 +709,8 @@ module tb_walker
           foreach (model.updates[index]) all_updates.push_back(model.updates[index]);
           outstanding[slice][slice_pool_walk[slice].mshr] = item;
           outstanding_count++;
-          item.accepted = cycle;
+          item.accepted    = cycle;
+          item.key_covered = 0;
           slice_pool_walk_valid[slice] <= 1'b0;
           if (item.message_on_send) accept_message_armed <= 1'b0;
           taken = 1;
@@ -726,6 +748,7 @@ module tb_walker
             item.drop_after = cycle;
           end
         end
+        note_key_cover(ring_pool_msg.fence);
       end
     end
   end
@@ -2708,6 +2731,133 @@ module tb_walker
   end
 
   // ---------------------------------------------------------------------------
+  // Ring node: address messages and the request key
+  // ---------------------------------------------------------------------------
+  logic [N_WALKERS-1:0] arrival_marks;
+
+  always @(posedge clk) begin
+    if (rst_n && ring_pool_msg_valid) arrival_marks = pool_axi_mark;
+  end
+
+  // walker of the one read waiting in the responder, or -1
+  function automatic int read_walker();
+    foreach (pending[index]) begin
+      if (pending[index].req.op != MEM_WRITE_EXCL) return int'(pending[index].req.walker);
+    end
+    return -1;
+  endfunction
+
+  // One walk held on its first read while an address message arrives. A
+  // message inside the range of the walk's request key marks it and the walk
+  // returns dropped with the read still held. One outside leaves it unmarked,
+  // and it completes once the read is answered.
+  task automatic keyed_walk(string name, sst_ctx_t ctx, addr_t vpn, sst_fence_t fence, bit in_key, int issuer);
+    walk_item item;
+    int       walker;
+    int       waited;
+
+    if (walk_may_cover(fence, ctx, VPN_W'(vpn)) != in_key)
+      $fatal(1, "%s: test setup gives cover %0b", name, !in_key);
+    waited = 0;
+    while (pending.size() != 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "%s: responder not idle", name);
+    end
+    flush_caches();
+
+    exact_mode = 1;
+    for (int id = 0; id < N_IDS; id++) hold_read[id] = 1;
+    item = queue_walk(ctx, vpn, ACCESS_LOAD, PRIV_S, 0, 0, 0, 0);
+    item.covered = in_key;
+    waited = 0;
+    while (read_walker() < 0) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) $fatal(1, "%s: walk took no read", name);
+    end
+    walker = read_walker();
+    if (item.pre.fault != FAULT_NONE || item.pre.rewalk)
+      $fatal(1, "%s: test setup gives %s", name, out_text(item.pre));
+
+    send_message(fence, issuer);
+    if (arrival_marks != (N_WALKERS'(in_key) << walker))
+      $fatal(1, "%s: marks %b in the arrival cycle, walk on walker %0d", name, arrival_marks, walker);
+    if (in_key) begin
+      waited = 0;
+      while (!item.done) begin
+        @(negedge clk);
+        if (++waited > 40) $fatal(1, "%s: marked walk waiting on a read not returned at once", name);
+      end
+      if (!item.dropped) $fatal(1, "%s: marked walk not dropped", name);
+    end else begin
+      repeat (8) @(negedge clk);
+      if (item.done) $fatal(1, "%s: walk returned with its read held", name);
+    end
+
+    clear_holds();
+    wait_idle();
+    retire(issuer);
+    if (item.dropped != in_key || !item.done) $fatal(1, "%s: dropped %0b, expected %0b", name, item.dropped, in_key);
+    if (!in_key && (item.got.fault != FAULT_NONE || item.got.leaf.ppn != item.pre.leaf.ppn))
+      $fatal(1, "%s: %s", name, out_text(item.got));
+    $display("  %-44s %s", name, in_key ? "marked, dropped" : "unmarked, completed");
+  endtask
+
+  // Sv39 host walk and Sv48 guest walk, so the key spans 1 GiB and 512 GiB.
+  // The address inside differs from the walk's in the top bit of the key
+  // range, which also puts it on another 2 MiB or 1 GiB region. The address
+  // outside differs in the bit above the range.
+  task automatic test_key_marking();
+    addr_t    root;
+    addr_t    g48;
+    addr_t    vs48;
+    sst_ctx_t contexts[2];
+    addr_t    vpns[2];
+    int       range_log2[2];
+    string    labels[2];
+
+    $display("ring node, address messages by request key, caches %s", caches_on() ? "on" : "off");
+    latency_max   = 4;
+    ready_percent = 100;
+    clear_holds();
+
+    root = builder.host_pages(1);
+    void'(builder.map(0, 0, root >> 12, MODE_SV39, 'h00e40, 0, make_pte('h7_0e40, LEAF_RWX)));
+    contexts[0]   = host_ctx(MODE_SV39, root);
+    vpns[0]       = 'h00e40;
+    range_log2[0] = 30;
+    labels[0]     = "sv39 host";
+
+    g48 = new_g_root(MODE_SV48, LEAF_RWX | U);
+    void'(builder.map(0, 1, g48 >> 12, MODE_SV48, 'hc_0e40, 0, make_pte('h31_0e40, LEAF_RWX | U)));
+    use_g(g48, MODE_SV48);
+    vs48 = builder.guest_page();
+    void'(builder.map(1, 0, vs48 >> 12, MODE_SV48, 'h7_0000_0e40, 0, make_pte('hc_0e40, LEAF_RWX)));
+    contexts[1]   = guest_ctx(MODE_SV48, vs48, MODE_SV48, g48);
+    vpns[1]       = 'h7_0000_0e40;
+    range_log2[1] = 39;
+    labels[1]     = "sv48/sv48x4 guest";
+
+    foreach (contexts[run]) begin
+      sst_ctx_t ctx;
+      addr_t    va;
+      addr_t    va_outside;
+      addr_t    va_inside;
+      ctx        = contexts[run];
+      va         = vpns[run] << 12;
+      va_outside = va ^ (addr_t'(1) << range_log2[run]);
+      va_inside  = va ^ (addr_t'(1) << (range_log2[run] - 1));
+      keyed_walk({labels[run], ", VA and ASID outside"}, ctx, vpns[run],
+                 fence_of(FENCE_VS_VA_ASID, ctx.virt, ctx.vmid, ctx.asid, va_outside), 0, 3);
+      keyed_walk({labels[run], ", VA and ASID inside"}, ctx, vpns[run],
+                 fence_of(FENCE_VS_VA_ASID, ctx.virt, ctx.vmid, ctx.asid, va_inside), 1, 3);
+      keyed_walk({labels[run], ", VA outside"}, ctx, vpns[run],
+                 fence_of(FENCE_VS_VA, ctx.virt, ctx.vmid, 0, va_outside), 0, 4);
+      keyed_walk({labels[run], ", VA inside"}, ctx, vpns[run],
+                 fence_of(FENCE_VS_VA, ctx.virt, ctx.vmid, 0, va_inside), 1, 4);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Ring node: reserved fence kind
   // ---------------------------------------------------------------------------
   // Messages of kind 7 arrive throughout a set of walks in four contexts. The
@@ -3401,6 +3551,7 @@ module tb_walker
       test_warm_walks();
       test_marking();
       test_insert_race();
+      test_key_marking();
       test_reserved_kind();
       test_drain();
       test_log_disable();
