@@ -77,17 +77,17 @@ flow's synthesis step (``pnr-l1``, ``pnr-pool``).
 ======  ======================  =========  ===========================================  ==============================================
 Unit    Top module              Full size  Laid out                                     Paths left out
 ======  ======================  =========  ===========================================  ==============================================
-regs    ``sst_regs``            7,061      full size (16 cores, 4 slices, 8 walkers)    none
+regs    ``sst_regs``            7,084      full size (16 cores, 4 slices, 8 walkers)    none
 ring    ``sst_shootdown_ring``  18,018     4 cores, 1 slice                             arrival order over 16 issuers, 11 stages
-axi     ``sst_axi_port``        9,367      full size (8 walkers)                        none
-xbar    ``sst_xbar``            146,602    4 cores, 1 slice                             grouped arbiter over 32 L1s
-l1      ``sst_l1_tlb``          70,742     1 slice port, 12 entries (30,521 cells)      four slice ports, 48-entry compares with
+axi     ``sst_axi_port``        9,730      full size (8 walkers)                        none
+xbar    ``sst_xbar``            151,794    4 cores, 1 slice                             grouped arbiter over 32 L1s
+l1      ``sst_l1_tlb``          70,752     1 slice port, 12 entries (28,635 cells)      four slice ports, 48-entry compares with
                                                                                         their hit reductions and response select
-pool    ``sst_walker_pool``     187,458    1 slice, 2 walkers, walk caches of 8, 8      ready offer over four slices, compares
-                                           and 4 entries (40,271 cells)                 against full-size walk caches
-bank    ``sst_l2_array``        124,309    4 KiB bank, 4 contexts instead of 32         flash select and tag compares at 5-bit tags
-bank2m  ``sst_l2_array``        17,914     2 MiB superpage bank, full size              none inside the bank
-slice   ``sst_l2_slice_core``   125,817    slice 0 core without its banks, 8            context match over 32 entries, MSHR match
+pool    ``sst_walker_pool``     192,874    1 slice, 2 walkers, walk caches of 8, 8      ready offer over four slices, compares
+                                           and 4 entries (43,838 cells)                 against full-size walk caches
+bank    ``sst_l2_array``        129,860    4 KiB bank, 4 contexts instead of 32         flash select and tag compares at 5-bit tags
+bank2m  ``sst_l2_array``        18,834     2 MiB superpage bank, full size              none inside the bank
+slice   ``sst_l2_slice_core``   131,173    slice 0 core without its banks, 8            context match over 32 entries, MSHR match
                                            contexts, 4 MSHRs and 4 issuers              over 16, coverage table and sweep over 16
                                                                                         issuers
 ======  ======================  =========  ===========================================  ==============================================
@@ -107,10 +107,10 @@ up most of each unit (two thirds of the L1's 65,612 cells with one slice
 port and 48 entries, ``pnr-l1`` run 1), so they are reduced through
 ``N_ENTRIES`` and ``*_CACHE_ENTRIES``.
 
-The L2 slice synthesizes to 293,435 cells with 112 register-file macros
-(``synth-slice``). Counted per module before flattening, its four array banks
-hold 170,623 cells and the 4 KiB bank alone 129,232, with 7,742 flops and 24
-macros, so the slice is laid out as the 4 KiB bank, the 2 MiB bank and the
+The L2 slice synthesizes to 297,630 cells with 112 register-file macros
+(``synth-slice``). Counted per module as that run maps them one at a time,
+its four array banks hold 171,251 cells and the 4 KiB bank alone 129,860,
+with 7,742 flops and 24 macros, so the slice is laid out as the 4 KiB bank, the 2 MiB bank and the
 core (``sst_l2_slice`` holds only the core and the banks). The flash-scope
 selects of the 4 KiB bank's 1,024 entries on 5-bit context tags make up most
 of it, hence its 4 contexts and 2-bit tags (``CONTEXTS``). The NAPOT piece

@@ -199,12 +199,12 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Mutants | 30 rows, at most two waived | 72 of 72 killed, none waived (31 control, 41 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 1,824 touches (675 translated, 1,149 trapped), Svnapot and Svpbmt in both stages included, with no mismatch; 118 of 118 PTE and NAPOT-region read-backs matched | `make spike` |
 | CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 269 passed, 0 failed; `make ci` 1,302 s wall, 10,207 CPU s | `.ci/run` |
-| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7108 cells, 1103.5 um2; setup in2reg 886.5, reg2reg 1898.0, reg2out 602.1; hold WC 51.3, BC -1.3 | `synth-regs` |
+| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7084 cells, 1101.7 um2; setup in2reg 874.1, reg2reg 1814.7, reg2out 607.6; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 151794 cells, 18174.2 um2; setup in2reg 814.3, reg2reg 1504.4, reg2out 928.0, in2out 229.5 (missed, see section 5); hold WC 80.1, BC 37.1 | `synth-xbar` |
 | Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 69736 cells, 9419.8 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 304.8, reg2reg 629.8, reg2out 297.0; every input but `rst_n` has a delay; hold WC 69.8, BC 36.5 | `synth-l1` |
-| Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 190097 cells, 28304.2 um2; setup in2reg 621.3, reg2reg 612.9, reg2out 595.1, in2out 358.8; hold WC 25.7, BC 30.4 | `synth-pool` |
+| Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 192874 cells, 28699.3 um2; setup in2reg 547.5, reg2reg 655.2, reg2out 591.8, in2out 329.0; hold WC 24.4, BC 29.7 | `synth-pool` |
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
 | Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 86853 cells, 14724.1 um2, 25,858 flops (the 16 fence tables of the L1 pairs and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 749.7; hold WC 46.3, BC 30.8 | `synth-top` |
 | Flops of one core's two L1s and their fence descriptors | - | 19,940 (2 x 9,162 in the L1s, 1,616 in the shared table) against 20,632 in release 1.0 (2 x 10,316), 692 fewer; the shared table saves 1,616 and the new entry fields add 462 per L1. Measured before the evicted-descriptor register: the L1 now holds 9,166 (`synth-l1`) and the table's 99-bit register is not yet counted by a `synth-top` run | `synth-l1`, `synth-top` |
