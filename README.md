@@ -203,11 +203,11 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 151794 cells, 18174.2 um2; setup in2reg 814.3, reg2reg 1504.4, reg2out 928.0, in2out 229.5 (missed, see section 5); hold WC 80.1, BC 37.1 | `synth-xbar` |
-| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 69736 cells, 9419.8 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 304.8, reg2reg 629.8, reg2out 297.0; every input but `rst_n` has a delay; hold WC 69.8, BC 36.5 | `synth-l1` |
+| Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 70752 cells, 9542.2 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 268.0, reg2reg 708.0, reg2out 301.2; every input but `rst_n` has a delay; hold WC 65.2, BC 36.7 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 192874 cells, 28699.3 um2; setup in2reg 547.5, reg2reg 655.2, reg2out 591.8, in2out 329.0; hold WC 24.4, BC 29.7 | `synth-pool` |
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
-| Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 86853 cells, 14724.1 um2, 25,858 flops (the 16 fence tables of the L1 pairs and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 749.7; hold WC 46.3, BC 30.8 | `synth-top` |
-| Flops of one core's two L1s and their fence descriptors | - | 19,940 (2 x 9,162 in the L1s, 1,616 in the shared table) against 20,632 in release 1.0 (2 x 10,316), 692 fewer; the shared table saves 1,616 and the new entry fields add 462 per L1. Measured before the evicted-descriptor register: the L1 now holds 9,166 (`synth-l1`) and the table's 99-bit register is not yet counted by a `synth-top` run | `synth-l1`, `synth-top` |
+| Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 116375 cells, 18333.0 um2, 27,442 flops (the 16 fence tables of the L1 pairs with their evicted-descriptor registers, and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 732.9; hold WC 46.3, BC 30.8 | `synth-top` |
+| Flops of one core's two L1s and their fence descriptors | - | 20,047 (2 x 9,166 in the L1s, 1,715 in the shared table with its evicted-descriptor register) against 20,632 in release 1.0 (2 x 10,316), 585 fewer; the shared table saves 1,616, its evicted-descriptor register costs 99, and the new entry fields and the evicted-descriptor watch add 466 per L1 | `synth-l1`, `synth-top` |
 | Flat netlist of the small build | - | 1,007,696 cells, 129,984 flops, 112 macros; 51 min, 4.0 GB peak | `netlist-synth` |
 | Cell models of the netlist | - | 46 cell types agree with the stock ASAP7 models on random inputs | `netlist-cells` |
 | Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,586 lookups accepted) | `netlist-test` |
@@ -276,19 +276,18 @@ below, each with its reason.
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused, for every memory type of the table page (`pbmt_ad_write_bound` holds IO write responses for 80 cycles).
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 4) and 5.5 ps (`pnr-axi`).
 - `synth-xbar` misses the 250 ps setup margin on the in2out path from an L1 request valid to a slice request valid, with 229.5 ps (336.7 ps by `synth-xbar` on the release 1.0 RTL), because ABC maps the OR over every L1's request as five OR5 gates in series with the package's wider request and completion types, although the crossbar module itself matches release 1.0. Of the ABC delay targets 2,500, 2,000 and 800 ps, the best gives 242.8 ps (`make synth-xbar SYN_ABC_DELAY_xbar=800`), so the margin is not met before placement, and the crossbar's standing layout is of the release 1.0 RTL.
-- Sharing the fence descriptors of an L1 pair saves 692 flops per core (about 11,000 in the default build, `synth-l1` and `synth-top`, before the 99-bit evicted-descriptor register of each table and the 4 flops it adds to each L1), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while the NAPOT, PBMT and table-page fields add 462 to each L1.
+- Sharing the fence descriptors of an L1 pair saves 585 flops per core (about 9,400 in the default build, `synth-l1` and `synth-top`), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while its evicted-descriptor register adds 99 and the NAPOT, PBMT and table-page fields and the evicted-descriptor watch add 466 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
-- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 297.0 ps) are timed before placement only.
+- The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 268.0 ps) are timed before placement only.
 - The ring, memory port and crossbar layouts (section 4) are of the release 1.0 RTL, because the memory port's AxCACHE and the package's wider request, completion and fence types came after them, so on the present RTL these three units are timed before placement only (`synth-ring`, `synth-axi`, `synth-xbar`).
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
-- `synth-top` has not been run on the present RTL, because it needs the timing model of every unit's own run and writing the L1's alone took over an hour, so its row predates the fence table's evicted-descriptor register and the crossed arrival path through the top is timed only by the L1's port budget (`synth-l1`) and the ring's output budget.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate, and they have not been run on the Svnapot and Svpbmt RTL, which the next release's netlist runs will cover.
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because a top-level build of its own compiles the whole block again, so two slices run only in the crossbar, ring and register unit benches.
 - The CPU time of `make ci` depends on the machine's load, so the figure of one run is not a bound. With a layout sharing the machine for part of the run, `.ci/run` took 10,433 and 11,070 CPU s for 173 and 175 checks.
-- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the 29 runs added since only seven small-build runs of the fence-stream change (`ring_uncovered_fence_stream`, `os_nested`, `os_host`, `ring_walk_result_after_retire`, `ring_walk_cache_insert_race`, `slice_walk_result_in_arrival_cycle`, `ring_resend_same_page`) were run on two further seeds (9101 and 9102, `TOP_SEED`), and all 14 passed.
+- Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the runs added since only the 21 small-build runs of the fence and walk tests (`os_host`, `os_nested`, the 15 `ring_*` tests, `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`, `fence_type_precision` and `pbmt_ad_write_bound`) were run on three further seeds (9301 to 9303, `TOP_SEED`), and all 63 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
 - A fence stream of a request's own address space drops it at every fence, because the walker pool marks a walk, and an overwritten descriptor drops a request, when the fence covers the request's widest possible leaf (1 GiB for an Sv39 first stage and for a G-stage-only request over Sv39x4, 512 GiB otherwise) in its context, not only when it covers the result. A load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, addresses in the same 1 GiB or 512 GiB range, all G-stage translations, or a GPA fence of its VMID or of all VMIDs) therefore completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase). Where the fences do cover its translation, a walk that spans one of their acknowledgments cannot be used, so there the wait for a gap is required.
 - Spike sets D on a VS-stage leaf whose store the G stage then refuses and the block does not, because it makes no A/D update for an access not permitted in both stages (design review R1), so `make spike` compares such PTEs as built.
