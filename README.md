@@ -111,9 +111,9 @@ make ci
 ```
 
 `make ci` runs Verilator and slang lint and Yosys elaboration of three
-builds, the 14 unit tests, 166 top-level runs on three builds, the five
-formal proofs, the two Spike replays, the 72 mutant rows and the coverage
-check, 269 checks. Each check leaves its wall and CPU seconds in
+builds, the 14 unit tests, 168 top-level runs on three builds, the five
+formal proofs, the two Spike replays, the 75 mutant rows and the coverage
+check, 274 checks. Each check leaves its wall and CPU seconds in
 `$(BUILD)/cpu/<check>`. `.ci/run` installs what is missing (ccache, GNU
 time, the RISC-V compiler and the device-tree compiler among it), runs
 `make ci` in `build/ci` with one job per core, and prints the tally, with
@@ -193,12 +193,12 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Acknowledgment, two issuers, two slices, nodes done within 3 cycles, PDR | 64 cycles | proved within 9 cycles, one cycle after the last done and lap end | `formal-ring_ack` |
 | Acknowledgment by fence type, slice sweep done within 130 cycles | 64 and 300 cycles | proved at 135 and 139 cycles by ASID, 9 and 13 for every other type (two and four issuers) | `formal-ring_asid`, `formal-ring_four` |
 | Acknowledgment, four issuers, any done latency | - | proved: every node visited and the lap ended within a fixed bound, acknowledgment one cycle after the later of the last done and the lap end | `formal-ring_any_done` |
-| Line coverage of the shipped RTL | 90 % | 99.3 % (1,864 of 1,877) | `make coverage` |
-| Branch coverage of the shipped RTL | 90 % | 99.8 % (625 of 626) | `make coverage` |
-| Test-plan cover points | every point hit | 137 of 137 | `make coverage` |
-| Mutants | 30 rows, at most two waived | 72 of 72 killed, none waived (31 control, 41 data) | `make mutants` (`mutant-<id>`) |
+| Line coverage of the shipped RTL | 90 % | 99.3 % (1,867 of 1,880) | `make coverage` |
+| Branch coverage of the shipped RTL | 90 % | 99.8 % (627 of 628) | `make coverage` |
+| Test-plan cover points | every point hit | 139 of 139 | `make coverage` |
+| Mutants | 30 rows, at most two waived | 75 of 75 killed, none waived (33 control, 42 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 1,824 touches (675 translated, 1,149 trapped), Svnapot and Svpbmt in both stages included, with no mismatch; 118 of 118 PTE and NAPOT-region read-backs matched | `make spike` |
-| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 269 passed, 0 failed; `make ci` 1,302 s wall, 10,207 CPU s | `.ci/run` |
+| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 274 passed, 0 failed; `make ci` 1,588 s wall, 11,849 CPU s, beside a netlist synthesis | `.ci/run` |
 | Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7084 cells, 1101.7 um2; setup in2reg 874.1, reg2reg 1814.7, reg2out 607.6; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
@@ -213,8 +213,8 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,586 lookups accepted) | `netlist-test` |
 | Netlist started from X | every control output known after reset | every control output known before the first clock edge, in reset and after it, with its specified reset value | `netlist-xstart` |
 
-Coverage merges the 12 unit tests it instruments and the 81 default-build
-runs (93 data files) over the RTL without the bound checkers, with the
+Coverage merges the 12 unit tests it instruments and the 83 default-build
+runs (95 data files) over the RTL without the bound checkers, with the
 exclusions and their reasons in `dv/cover/exclusions.txt`. Verilator places
 no points on continuous assignments, so the line figure covers procedural
 code only, and toggle coverage is not measured.
