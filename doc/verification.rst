@@ -816,8 +816,8 @@ Results
 -------
 
 The results are given in the following table, from a netlist of the present
-RTL. The machine was shared with unit synthesis runs and a CI run during
-these checks, so the times are upper figures. Memory is the peak resident
+RTL. The machine was shared with a CI run during the synthesis and with each
+other during the later checks, so the times are upper figures. Memory is the peak resident
 size of the largest process, as Yosys reports it for the synthesis and GNU
 time for ``netlist-test`` and around ``make netlist-xstart``. The time of the
 netlist rewrite was not measured.
@@ -825,18 +825,17 @@ netlist rewrite was not measured.
 ==================  ==========  ==================================================  ===================
 Check               Result      Figures                                             Target
 ==================  ==========  ==================================================  ===================
-Synthesis           written     1,007,696 cells, 129,984 flops (8,877 with          ``netlist-synth``
-                                asynchronous reset), 112 macros, 51 min wall,
+Synthesis           written     1,041,624 cells, 130,965 flops (8,837 with          ``netlist-synth``
+                                asynchronous reset), 112 macros, 85 min wall,
                                 4.0 GB peak
-Cell models         passed      46 cell types, 183,997 of 184,000 outputs known     ``netlist-cells``
-                                and equal to the stock models
-Top-level test      passed      ``regs_domains`` seed 239, 8,586 lookups accepted,  ``netlist-test``
-                                Verilator 525 s (7.2 GB peak), 695 MB of C++
-                                compiled in 1,023 s with 2 jobs (4.5 GB largest
-                                process), run 20 s
-Reset from X        passed      16 outputs (40 bits) before the first edge, in 8    ``netlist-xstart``
-                                reset and 64 idle cycles, compile 106 s (10.2 GB
-                                peak), run 86 s
+Cell models         passed      46 cell types, 183,997 output checks equal to the   ``netlist-cells``
+                                stock models
+Top-level test      passed      ``regs_domains`` seed 239, 8,660 lookups accepted,  ``netlist-test``
+                                Verilator 704 s (7.1 GB peak), 727 MB of C++
+                                compiled in 437 s with 6 jobs (5.1 GB largest
+                                process), run 23 s
+Reset from X        passed      16 outputs before the first edge, in 8 reset and    ``netlist-xstart``
+                                64 idle cycles, compile 109 s, run 89 s
 ==================  ==========  ==================================================  ===================
 
 The reset check was run by hand on copies of a netlist of the small build

@@ -208,9 +208,9 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
 | Synthesis, top (own logic, unit models) | setup slack at least 250 ps, hold slack at least 0 | 116375 cells, 18333.0 um2, 27,442 flops (the 16 fence tables of the L1 pairs with their evicted-descriptor registers, and the reset synchronizer); setup reg2reg 1504.5, worst path to or from a unit 732.9; hold WC 46.3, BC 30.8 | `synth-top` |
 | Flops of one core's two L1s and their fence descriptors | - | 20,047 (2 x 9,166 in the L1s, 1,715 in the shared table with its evicted-descriptor register) against 20,632 in release 1.0 (2 x 10,316), 585 fewer; the shared table saves 1,616, its evicted-descriptor register costs 99, and the new entry fields and the evicted-descriptor watch add 466 per L1 | `synth-l1`, `synth-top` |
-| Flat netlist of the small build | - | 1,007,696 cells, 129,984 flops, 112 macros; 51 min, 4.0 GB peak | `netlist-synth` |
+| Flat netlist of the small build | - | 1,041,624 cells, 130,965 flops, 112 macros; 85 min beside a CI run, 4.0 GB peak | `netlist-synth` |
 | Cell models of the netlist | - | 46 cell types agree with the stock ASAP7 models on random inputs | `netlist-cells` |
-| Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,586 lookups accepted) | `netlist-test` |
+| Top-level test on the netlist | one top-level test passes | `regs_domains` passed (8,660 lookups accepted) | `netlist-test` |
 | Netlist started from X | every control output known after reset | every control output known before the first clock edge, in reset and after it, with its specified reset value | `netlist-xstart` |
 
 Coverage merges the 12 unit tests it instruments and the 83 default-build
@@ -226,8 +226,7 @@ the interface specification. `synth-top` times every unit by the timing
 models of its own run and the crossbar by its mapped netlist, and leaves the
 reset recovery of the top's own flops untimed, as the unit runs do. The L1
 flop counts of `synth-l1` are taken before mapping from its per-module table. The netlist
-checks (`netlist-*`) ran on a netlist of the release 1.0 RTL and have not
-been run again on the present RTL. The `make model` figures
+checks (`netlist-*`) ran on a netlist of the present RTL. The `make model` figures
 are from its last run, and the message model does not describe the
 draining reads and held A/D writes of the memory port.
 
@@ -282,7 +281,7 @@ below, each with its reason.
 - The ring, memory port and crossbar layouts (section 4) are of the release 1.0 RTL, because the memory port's AxCACHE and the package's wider request, completion and fence types came after them, so on the present RTL these three units are timed before placement only (`synth-ring`, `synth-axi`, `synth-xbar`).
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
-- The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 51 minutes to synthesize and 7.2 GB to verilate, and they have not been run on the Svnapot and Svpbmt RTL, which the next release's netlist runs will cover.
+- The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 85 minutes to synthesize beside other work (`netlist-synth`) and 7.1 GB and 12 minutes to verilate (`netlist-test`).
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because a top-level build of its own compiles the whole block again, so two slices run only in the crossbar, ring and register unit benches.
