@@ -119,6 +119,8 @@ module tb_walker
     longint unsigned key_covered_at;
   endclass
 
+  typedef walk_item walk_item_queue_t[$];
+
   walk_item send_queue[N_SLICES][$];
   walk_item outstanding[N_SLICES][N_MSHR];
   int       outstanding_count;
@@ -405,15 +407,22 @@ module tb_walker
   int                   held_unknown;
   int                   last_issuer;
 
+  // walks accepted and not yet answered
+  function automatic walk_item_queue_t live_walks();
+    walk_item live[$];
+    foreach (outstanding[slice, mshr]) begin
+      if (outstanding[slice][mshr] != null) live.push_back(outstanding[slice][mshr]);
+    end
+    return live;
+  endfunction
+
   // A write on the bus is the A/D update of an outstanding walk whose model
   // updates name its address. A write of no known walk holds no done.
   function automatic logic [N_WALKERS-1:0] covered_writes(sst_fence_t fence, logic [N_WALKERS-1:0] held);
     logic [N_WALKERS-1:0] covered;
     walk_item             live[$];
     covered = '0;
-    foreach (outstanding[slice, mshr]) begin
-      if (outstanding[slice][mshr] != null) live.push_back(outstanding[slice][mshr]);
-    end
+    live    = live_walks();
     for (int walker = 0; walker < N_WALKERS; walker++) begin
       bit known;
       if (!held[walker]) continue;
@@ -604,9 +613,7 @@ module tb_walker
   // such a message.
   function automatic void note_key_cover(sst_fence_t fence);
     walk_item live[$];
-    foreach (outstanding[slice, mshr]) begin
-      if (outstanding[slice][mshr] != null) live.push_back(outstanding[slice][mshr]);
-    end
+    live = live_walks();
     foreach (live[index]) begin
       if (live[index].key_covered || !walk_may_cover(fence, live[index].req.ctx, live[index].req.vpn)) continue;
       live[index].key_covered    = 1;
