@@ -4,7 +4,7 @@
 
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
-PNR_UNITS := regs ring axi xbar l1 pool bank bank2m slice
+PNR_UNITS := regs ring table axi xbar l1 pool bank bank2m slice
 
 PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
 

@@ -106,6 +106,18 @@ port_delays out pool_axi_mark     0.35 0.00
 port_delays in  pool_axi_mark     0.65 0.015
 
 # -----------------------------------------------------------------------------
+# Ports of a fence table
+# -----------------------------------------------------------------------------
+# The fence table of an L1 pair is laid out alone. Its message and retire
+# inputs leave ring flops, its descriptors leave its own flops, and its
+# arrival and overwrite bits take the top's 10 % of the L1 budget above.
+port_delays in  arrive_*          0.30 0.015
+port_delays in  retire            0.30 0.015
+port_delays out desc_*            0.70 0.00
+port_delays out desc_arrive       0.60 0.00
+port_delays out desc_overwrite    0.60 0.00
+
+# -----------------------------------------------------------------------------
 # Ports of an L2 array bank
 # -----------------------------------------------------------------------------
 # A bank is laid out apart from the rest of its slice, so its ports carry the

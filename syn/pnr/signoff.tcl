@@ -216,7 +216,11 @@ foreach log [lsort [glob -nocomplain $logs/*.log]] {
 # Summary
 # -----------------------------------------------------------------------------
 set lines {}
-lappend lines [format "%-10s %s" unit "$unit ($::env(DESIGN_NAME), $::env(VERILOG_TOP_PARAMS))"]
+set parameters [string trim $::env(VERILOG_TOP_PARAMS)]
+if {$parameters eq ""} {
+  set parameters "default parameters"
+}
+lappend lines [format "%-10s %s" unit "$unit ($::env(DESIGN_NAME), $parameters)"]
 lappend lines [format "%-10s %s" cells $cell_count]
 lappend lines [format "%-10s %.1f um2, %.1f %% of the core" area $area $utilization]
 lappend lines [format "%-10s %s" die $die_text]
