@@ -57,6 +57,10 @@ SYN_KEEP_slice := sst_l2_array sst_inval_engine sst_l2_mshr sst_l2_ctx_table
 # generic gates on a separate run that keeps the hierarchy
 SYN_REPORT_MODULES_l1 := yes
 
+# Outputs whose receiver asks a hold margin, buffered after mapping
+SYN_HOLD_PORTS_regs := s_apb_*
+SYN_HOLD_PORTS_axi  := m_axi_*
+
 # ABC delay target in ps, the period unless a unit sets its own
 SYN_ABC_DELAY_DEFAULT := 2500
 
@@ -124,7 +128,7 @@ $(SYN_CHECKS): synth-%:
 	ulimit -v $(SYN_MEMORY_KB); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(SYN_OUT) \
 	  SYN_ABC_DELAY=$(or $(SYN_ABC_DELAY_$*),$(SYN_ABC_DELAY_DEFAULT)) \
-	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" SYN_REPORT_MODULES="$(SYN_REPORT_MODULES_$*)" \
+	  SYN_KEEP_MODULES="$(SYN_KEEP_$*)" SYN_HOLD_PORTS="$(SYN_HOLD_PORTS_$*)" SYN_REPORT_MODULES="$(SYN_REPORT_MODULES_$*)" \
 	  SYN_SOURCES="-f $(RTL_F) $(SYN_PARAMS_$*)" \
 	  SYN_LIBS="$(SYN_LIB_FILES)" SYN_MACRO_LIBS="$(SYN_MACRO_FILES)" \
 	  SYN_SEQ_LIB=$(SYN_OUT)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \

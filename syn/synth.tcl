@@ -52,6 +52,22 @@ hierarchy -check -top $top
 map_cells $top $out $libs $seq_lib $delay $keep_modules
 
 # -----------------------------------------------------------------------------
+# Hold buffers
+# -----------------------------------------------------------------------------
+# The AXI and APB receivers ask 2 % of the period as hold margin, more than a
+# flop's clock-to-q at the fast corner, and mapping has no hold repair. Their
+# outputs are therefore buffered here, as the layout's hold repair does later.
+set hold_ports [expr {[info exists ::env(SYN_HOLD_PORTS)] ? $::env(SYN_HOLD_PORTS) : ""}]
+if {[llength $hold_ports] > 0} {
+  set selection {}
+  foreach pattern $hold_ports {
+    lappend selection "$top/o:$pattern"
+  }
+  iopadmap -bits -outpad BUFx2_ASAP7_75t_R A:Y {*}$selection
+  opt_clean -purge
+}
+
+# -----------------------------------------------------------------------------
 # Reports and netlist
 # -----------------------------------------------------------------------------
 tee -o $out/synth_stat.txt stat {*}$stat_args
