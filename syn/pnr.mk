@@ -3,26 +3,38 @@
 # =============================================================================
 
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
-PNR_CORES ?= 2
-PNR_UNITS := regs ring table axi xbar l1 pool bank bank2m slice
+PNR_CORES ?= $(shell nproc)
+
+# Units whose layout peaks under 5 GB run together, the rest one at a time,
+# largest last, because their detailed routing takes 8 to 22 GB.
+PNR_SMALL_UNITS := regs ring fence axi
+PNR_LARGE_UNITS := bank2m xbar l1 pool slice bank
+PNR_UNITS       := $(PNR_SMALL_UNITS) $(PNR_LARGE_UNITS)
 
 PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
 
-.PHONY: pnr pnr-table $(PNR_CHECKS) $(addprefix pnr-ports-,$(PNR_UNITS))
+.PHONY: pnr pnr-small pnr-table $(PNR_CHECKS) $(addprefix pnr-ports-,$(PNR_UNITS))
 
 # -----------------------------------------------------------------------------
 # Every unit
 # -----------------------------------------------------------------------------
-# Units run one after another, because a layout takes several gigabytes and
-# the larger units most of the machine. Every unit is run even after one fails.
+# Every unit is run even after one fails, and a unit passes only when its
+# sign-off passed in this run.
 pnr:
+	@rm -f $(addprefix $(BUILD)/pass/,$(PNR_CHECKS))
+	-@$(MAKE) --no-print-directory -k -j$(words $(PNR_SMALL_UNITS)) pnr-small
+	-@for unit in $(PNR_LARGE_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit; \
+	done
+	@$(MAKE) --no-print-directory pnr-table
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	  test -f $(BUILD)/pass/pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(MAKE) --no-print-directory pnr-table; \
 	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
 	@$(PASS)
+
+pnr-small: $(addprefix pnr-,$(PNR_SMALL_UNITS))
 
 pnr-table:
 	@for unit in $(PNR_UNITS); do \

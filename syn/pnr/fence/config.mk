@@ -5,7 +5,7 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
 export DESIGN_NAME        = sst_fence_table
-export DESIGN_NICKNAME    = table
+export DESIGN_NICKNAME    = fence
 export VERILOG_TOP_PARAMS =
 export SDC_FILE           = $(SST_ROOT)/syn/pnr/unit.sdc
 
