@@ -30,6 +30,8 @@ module sst_xbar_request_lane
   logic        [N_GROUPS-1:0] group_any;
   logic        [N_GROUPS-1:0] group_grant;
   sst_l2_req_t [N_GROUPS-1:0] group_winner;
+  logic        [N_GROUPS-1:0] group_through;
+  logic        [    N_L1-1:0] mask_next;
 
   for (genvar index = 0; index < N_PADDED; index++) begin : g_pad
     if (index < N_L1) begin : g_port
@@ -113,12 +115,29 @@ module sst_xbar_request_lane
   // Round-robin state
   // ---------------------------------------------------------------------------
   // The slice registers every request it is shown, so every grant moves the
-  // winner and everyone below it to the back.
+  // winner and everyone below it to the back. The next mask is built per group
+  // and per member, not as one 32-bit grant - 1, because that borrow chain is
+  // equal to the request OR and ABC mapped grant_valid onto it.
+  assign group_through = group_grant | (group_grant - 1'b1);
+
+  for (genvar group = 0; group < N_GROUPS; group++) begin : g_mask
+    localparam int unsigned FIRST = group * GROUP;
+    localparam int unsigned MEMBERS = (N_L1 - FIRST < GROUP) ? N_L1 - FIRST : GROUP;
+
+    logic [MEMBERS-1:0] member_grant;
+    logic [MEMBERS-1:0] member_through;
+
+    assign member_grant = local_grant[FIRST+:MEMBERS];
+    assign member_through = member_grant | (member_grant - 1'b1);
+    assign mask_next[FIRST+:MEMBERS] = group_grant[group] ?
+        ~member_through : {MEMBERS{!group_through[group]}};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (grant_valid) begin
-      mask_q <= ~(grant | (grant - 1'b1));
+      mask_q <= mask_next;
     end
   end
 

@@ -202,7 +202,7 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7084 cells, 1101.7 um2; setup in2reg 874.1, reg2reg 1814.7, reg2out 607.6; hold WC 51.3, BC -1.3 | `synth-regs` |
 | Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
 | Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
-| Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 151794 cells, 18174.2 um2; setup in2reg 814.3, reg2reg 1504.4, reg2out 928.0, in2out 229.5 (missed, see section 5); hold WC 80.1, BC 37.1 | `synth-xbar` |
+| Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 152376 cells, 18207.9 um2; setup in2reg 1117.1, reg2reg 1817.1, reg2out 1202.2, in2out 425.3; hold WC 79.7, BC 37.0 | `synth-xbar` |
 | Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 70752 cells, 9542.2 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 268.0, reg2reg 708.0, reg2out 301.2; every input but `rst_n` has a delay; hold WC 65.2, BC 36.7 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 192874 cells, 28699.3 um2; setup in2reg 547.5, reg2reg 655.2, reg2out 591.8, in2out 329.0; hold WC 24.4, BC 29.7 | `synth-pool` |
 | Synthesis, slice | setup slack at least 250 ps, hold slack at least 0 | 297630 cells, 51208.9 um2, 112 macros, 23,640 flops after mapping; setup in2reg 420.5, reg2reg 787.0, reg2out 613.5; hold WC 25.6, BC 7.5 | `synth-slice` |
@@ -274,7 +274,6 @@ below, each with its reason.
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused, for every memory type of the table page (`pbmt_ad_write_bound` holds IO write responses for 80 cycles).
 - Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 4) and 5.5 ps (`pnr-axi`).
-- `synth-xbar` misses the 250 ps setup margin on the in2out path from an L1 request valid to a slice request valid, with 229.5 ps (336.7 ps by `synth-xbar` on the release 1.0 RTL), because ABC maps the OR over every L1's request as five OR5 gates in series with the package's wider request and completion types, although the crossbar module itself matches release 1.0. Of the ABC delay targets 2,500, 2,000 and 800 ps, the best gives 242.8 ps (`make synth-xbar SYN_ABC_DELAY_xbar=800`), so the margin is not met before placement, and the crossbar's standing layout is of the release 1.0 RTL.
 - Sharing the fence descriptors of an L1 pair saves 585 flops per core (about 9,400 in the default build, `synth-l1` and `synth-top`), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while its evicted-descriptor register adds 99 and the NAPOT, PBMT and table-page fields and the evicted-descriptor watch add 466 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 268.0 ps) are timed before placement only.
