@@ -41,12 +41,13 @@ export IO_PLACER_V        = M5 M7
 # the repair's estimate (5.6 ps short at BC with a 10 ps margin, 1.0 ps with
 # 20 ps), so hold is repaired 30 ps past zero. At that margin the repair
 # stops at its default cap of 20 % of the instances, so the cap is raised
-# (repair_limit.tcl), and setup is repaired 25 ps past zero to leave the
+# to 50 % (repair_limit.tcl; at 35 % the repair met a 20 ps margin with
+# 4,121 buffers), and setup is repaired 25 ps past zero to leave the
 # hold repair room on the input-to-output paths.
 export HOLD_SLACK_MARGIN    = 30
 export SETUP_SLACK_MARGIN   = 25
-export PRE_CTS_TCL          = $(SST_ROOT)/syn/pnr/xbar/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SST_ROOT)/syn/pnr/xbar/repair_limit.tcl
+export PRE_CTS_TCL          = $(SST_ROOT)/syn/pnr/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SST_ROOT)/syn/pnr/repair_limit.tcl
 
 # -----------------------------------------------------------------------------
 # Placement
