@@ -6,9 +6,9 @@ PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
 
 # Units whose layout peaks under 5 GB run together, the rest one at a time,
-# largest last, because their detailed routing takes 8 to 22 GB.
+# because their detailed routing takes 7 to 22 GB.
 PNR_SMALL_UNITS := regs ring fence axi
-PNR_LARGE_UNITS := bank2m xbar l1 pool slice bank
+PNR_LARGE_UNITS := bank2m l1 xbar pool slice bank
 PNR_UNITS       := $(PNR_SMALL_UNITS) $(PNR_LARGE_UNITS)
 
 PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
@@ -55,10 +55,21 @@ pnr_flow = $(MAKE) --no-print-directory -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Mak
            DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
            NUM_CORES=$(PNR_CORES)
 
+# The flow rebuilds a step only when the RTL is newer than its result, so a
+# unit's folder is cleared when its RTL, constraints or settings differ from
+# those of its last run.
+pnr_inputs = $(addprefix $(CURDIR)/,$(shell cat $(RTL_F)) syn/sst.sdc syn/pnr/unit.sdc \
+             syn/pnr/common.mk syn/pnr/repair_limit.tcl \
+             $(sort $(wildcard syn/pnr/$(1)/*)))
+
 $(PNR_CHECKS): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "unknown layout unit $*"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "OpenROAD flow not found, set FLOW_HOME"; exit 1; }
-	@mkdir -p $(PNR_BUILD)/$*
+	@inputs=$$(cat $(call pnr_inputs,$*) | md5sum | cut -d' ' -f1); \
+	if [ -d $(PNR_BUILD)/$* ] && [ "$$(cat $(PNR_BUILD)/$*/inputs.md5 2>/dev/null)" != "$$inputs" ]; then \
+	  echo "inputs of $* changed since its last run, starting afresh"; rm -rf $(PNR_BUILD)/$*; \
+	fi; \
+	mkdir -p $(PNR_BUILD)/$* && echo $$inputs > $(PNR_BUILD)/$*/inputs.md5
 	$(call pnr_flow,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 	  || { grep -v 'STA-1111' $(PNR_BUILD)/$*/flow.log | tail -30; echo "layout of $* stopped"; exit 1; }
 	rm -f $(PNR_BUILD)/$*/reports/asap7/$*/base/signoff.txt

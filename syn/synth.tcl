@@ -56,7 +56,8 @@ map_cells $top $out $libs $seq_lib $delay $keep_modules
 # -----------------------------------------------------------------------------
 # The AXI and APB receivers ask 2 % of the period as hold margin, more than a
 # flop's clock-to-q at the fast corner, and mapping has no hold repair. Their
-# outputs are therefore buffered here, as the layout's hold repair does later.
+# outputs are therefore buffered here, as the layout flow buffers its output
+# ports and repairs hold later.
 set hold_ports [expr {[info exists ::env(SYN_HOLD_PORTS)] ? $::env(SYN_HOLD_PORTS) : ""}]
 if {[llength $hold_ports] > 0} {
   set selection {}
