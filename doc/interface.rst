@@ -227,10 +227,10 @@ in the top between the ring and the core's two L1s. Its descriptor active
 bits, fence descriptors and evicted descriptor leave flops and take the
 budget of a flop-driven port. Its arrival and overwrite bits are decoded from
 the ring message in the cycle the message reaches the L1 pair's node. The
-ring's message to a node leaves a stage flop and takes 20 %, so that the
-decode gets 20 %, because the fence table is laid out alone and its
-input-to-output path then needs hold delay for the skew allowance at both
-its ports.
+ring's message to a node leaves a stage flop through one gate and takes
+19 %, so that the decode gets 21 %, because the fence table is laid out alone
+and its input-to-output path then needs hold delay for the skew allowance at
+both its ports.
 Minimum delays are 1.5 % on unit inputs (the fastest clock-to-q of the
 library) and 0 % on unit outputs, because both ends are flops of the block.
 
@@ -242,7 +242,7 @@ new miss: L1 to crossbar to slice                   30 %      45 %      25 %
 grant: L1 request to crossbar to L1                 30 %      45 %      25 %
 response: slice to crossbar to L1 landing           30 %      35 %      35 %
 mark: ring to walker pool to memory port            30 %      35 %      35 %
-descriptor arrival: ring to top fence table to L1   20 %      20 %      60 %
+descriptor arrival: ring to top fence table to L1   19 %      21 %      60 %
 ==================================================  ========  ========  ========
 
 The new-miss path is cycle 1 of the idle L2 hit (see Latency), in which the

@@ -95,11 +95,13 @@ port_delays out xbar_l1_land*     0.35 0.00
 # The fence table of an L1 pair sits in the top. Its active bits and
 # descriptors leave its flops, but its arrival and overwrite bits are decoded
 # from the ring message in the cycle the message reaches the pair. The ring
-# gets 20 %, the decode in the top 20 % and the L1 60 %. The table is laid
-# out alone, so this path needs hold delay for the skew allowance at both of
-# its ports, and at a 10 % share no delay met both setup and hold. The
-# ring's message to a node leaves a stage flop and needs under 10 %.
-port_delays out ring_l1_msg*            0.80 0.00
+# gets 19 %, the decode in the top 21 % and the L1 60 %. The table is laid
+# out alone, so this path needs about 112 ps of hold delay at BC for the skew
+# allowance at both of its ports, which takes about 2.5 times as long at WC.
+# At a 10 % share no delay met both setup and hold, and at 20 % the repair
+# stopped 5.7 ps short of hold with 0.4 ps of setup left. The ring's message
+# to a node leaves a stage flop through one gate.
+port_delays out ring_l1_msg*            0.81 0.00
 port_delays in  table_l1_desc_arrive    0.40 0.015
 port_delays in  table_l1_desc_overwrite 0.40 0.015
 
@@ -114,9 +116,9 @@ port_delays in  pool_axi_mark     0.65 0.015
 # -----------------------------------------------------------------------------
 # The fence table of an L1 pair is laid out alone. Its message and retire
 # inputs leave ring flops, its descriptors leave its own flops, and its
-# arrival and overwrite decode takes 20 % between the ring and the L1 shares
+# arrival and overwrite decode takes 21 % between the ring and the L1 shares
 # above.
-port_delays in  arrive_*          0.20 0.015
+port_delays in  arrive_*          0.19 0.015
 port_delays in  retire            0.30 0.015
 port_delays out desc_*            0.70 0.00
 port_delays out desc_arrive       0.60 0.00
