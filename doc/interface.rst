@@ -227,7 +227,7 @@ in the top between the ring and the core's two L1s. Its descriptor active
 bits, fence descriptors and evicted descriptor leave flops and take the
 budget of a flop-driven port. Its arrival and overwrite bits are decoded from
 the ring message in the cycle the message reaches the L1 pair's node. The
-ring's message to a node leaves a stage flop through one gate and takes
+ring's message to a node leaves a stage flop through a short path and takes
 19 %, so that the decode gets 21 %, because the fence table is laid out alone
 and its input-to-output path then needs hold delay for the skew allowance at
 both its ports.

@@ -100,7 +100,7 @@ port_delays out xbar_l1_land*     0.35 0.00
 # allowance at both of its ports, which takes about 2.5 times as long at WC.
 # At a 10 % share no delay met both setup and hold, and at 20 % the repair
 # stopped 5.7 ps short of hold with 0.4 ps of setup left. The ring's message
-# to a node leaves a stage flop through one gate.
+# to a node leaves a stage flop through a short path.
 port_delays out ring_l1_msg*            0.81 0.00
 port_delays in  table_l1_desc_arrive    0.40 0.015
 port_delays in  table_l1_desc_overwrite 0.40 0.015
