@@ -5,7 +5,7 @@
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
 
-# Units whose layout peaks under 5 GB run together, the rest one at a time,
+# Units whose layout peaks under 6 GB run together, the rest one at a time,
 # because their detailed routing takes 7 to 22 GB.
 PNR_SMALL_UNITS := regs ring fence axi
 PNR_LARGE_UNITS := bank2m l1 xbar pool slice bank
@@ -21,7 +21,7 @@ PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
 # Every unit is run even after one fails, and a unit passes only when its
 # sign-off passed in this run.
 pnr:
-	@rm -f $(addprefix $(BUILD)/pass/,$(PNR_CHECKS))
+	@rm -f $(addprefix $(BUILD)/pass/,$(PNR_CHECKS) pnr)
 	-@$(MAKE) --no-print-directory -k -j$(words $(PNR_SMALL_UNITS)) pnr-small
 	-@for unit in $(PNR_LARGE_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit; \
