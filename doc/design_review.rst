@@ -9,7 +9,9 @@ wrapper contract and the A/D writes of the memory port. Rows N1 to N4 concern
 Svnapot, Svpbmt and the descriptor table shared by the two L1s of a core,
 and were found by a review of that change alone. Rows E1 to E3 concern
 fences that cannot cover a request, and the key that a request is tested with
-before its result is known. Every finding was
+before its result is known. Rows T1 to T3 were found by unit synthesis and
+layout, not by review, and concern the timing of the units before placement
+and laid out alone. Every finding was
 confirmed, and the fix column describes the design as built. The last column
 names the make target or check that covers it (``top-*`` stands for every
 build the test runs on).
@@ -120,4 +122,18 @@ E3   A walk fault lands in an L1 as a fence of another page    wrong fault      
      in the same gigapage arrives. The L1 tests the fault                             as at the slice MSHR.
      as a 4 KiB non-global page and completes it after the
      acknowledgment of a fence that changed its root PTE.
+T1   The fence table of an L1 pair is laid out alone. Its      missed target          The ring's message to a node takes 19 % and the decode     ``pnr-fence``, ``pnr-ring``,
+     arrival and overwrite outputs are decoded from its        (layout)               21 %, and the L1 keeps its 60 %. At 19 % the ring's path   ``synth-ring``
+     message input, and that path needs about 112 ps of hold                          keeps 254.7 ps of setup slack before placement, above the
+     delay at BC for the 1.5 % input minimum and the skew                             250 ps margin.
+     allowance at both ports, about 2.5 times as long at WC,
+     where a 10 % share leaves 100 ps.
+T2   The crossbar's next round-robin mask was one 32-bit       missed target (setup)  The next mask is built per group and per member from the   ``synth-xbar``,
+     grant minus one. Its final borrow is the inverted OR of                          grants that the arbiter already has, so the valid keeps    ``unit-xbar``
+     the requests, and ABC built the slice request valid from                         its own OR tree. The grant sequence is unchanged.
+     that borrow chain, 229.5 ps of slack on a 250 ps margin.
+T3   The AXI and APB receivers ask 2 % of the period as hold   missed target (hold)   Unit synthesis buffers every AXI and APB output after      ``synth-regs``,
+     margin. A flop driving its port through at most an                               mapping, as the layout flow's port buffers and hold        ``synth-axi``
+     inverter has 47 to 49 ps of clock-to-output at the fast                          repair do later.
+     corner before placement, under the 50 ps asked.
 ===  ========================================================  =====================  =========================================================  ==============================

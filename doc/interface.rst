@@ -227,10 +227,9 @@ in the top between the ring and the core's two L1s. Its descriptor active
 bits, fence descriptors and evicted descriptor leave flops and take the
 budget of a flop-driven port. Its arrival and overwrite bits are decoded from
 the ring message in the cycle the message reaches the L1 pair's node. The
-ring's message to a node leaves a stage flop through a short path and takes
-19 %, so that the decode gets 21 %, because the fence table is laid out alone
-and its input-to-output path then needs hold delay for the skew allowance at
-both its ports.
+ring drives its message to a node from a stage flop through a short path, so
+the ring takes 19 % and the decode 21 %, which leaves the decode room for
+hold delay when the table is laid out alone.
 Minimum delays are 1.5 % on unit inputs (the fastest clock-to-q of the
 library) and 0 % on unit outputs, because both ends are flops of the block.
 

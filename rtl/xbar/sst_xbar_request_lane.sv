@@ -116,8 +116,8 @@ module sst_xbar_request_lane
   // ---------------------------------------------------------------------------
   // The slice registers every request it is shown, so every grant moves the
   // winner and everyone below it to the back. The next mask is built per group
-  // and per member, not as one 32-bit grant - 1, because that borrow chain is
-  // equal to the request OR and ABC mapped grant_valid onto it.
+  // and per member, not as one grant - 1 over every L1, because the final
+  // borrow of that chain is the inverted request OR and ABC built grant_valid on it.
   assign group_through = group_grant | (group_grant - 1'b1);
 
   for (genvar group = 0; group < N_GROUPS; group++) begin : g_mask
