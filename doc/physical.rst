@@ -11,22 +11,24 @@ Seedsnipe-TLB physical design
 Flow
 ====
 
-Seedsnipe-TLB is laid out one unit at a time from the repository RTL with the
+Seedsnipe-TLB is laid out unit by unit from the repository RTL with the
 stock OpenROAD-flow-scripts on the ASAP7 PDK, at 400 MHz (2.5 ns) on the one
 clock ``clk``, through Yosys (slang frontend) and the flow's own steps, which
 are not changed. Each unit is set up by ``syn/pnr/<unit>/config.mk`` and any
 step hooks beside it, over ``syn/pnr/common.mk`` and the constraints of
 ``syn/pnr/unit.sdc`` (section 3).
 
-The register block (run 4), the L1 (run 6), the walker pool (run 6), the
-4 KiB bank (run 5), the 2 MiB bank (run 3) and the slice core (run 4) were
-laid out from the present RTL, the banks and the slice core with the bank
-shares that section 3.2 gives before two of them were moved, and are re-timed
-against the present ones. The ring, memory port and crossbar layouts were
-made from the release 1.0 RTL, before the memory port's AxCACHE and the
-package's wider request, completion and fence types, so these three units
-are timed on the present RTL before placement only (``synth-ring``,
-``synth-axi``, ``synth-xbar``).
+The ring (run 3), the fence table (run 1), the memory port (run 4), the
+crossbar (run 7) and the slice core (run 5) were laid out by ``make
+pnr-<unit>`` from the present RTL and constraints, and every one but the
+crossbar passes (section 8). The register block
+(run 4), the L1 (run 6) and the walker pool (run 6) were laid out earlier
+from the present RTL, and no constraint or setting of theirs has changed
+since, but they were not run again. The 4 KiB bank (run 5) and the 2 MiB
+bank (run 3) were laid out from the present RTL with the bank shares that
+section 3.2 gives before two of them were moved, and are only re-timed
+against the present ones, so ``make pnr-bank`` and ``make pnr-bank2m`` have
+not been run with the present constraints.
 
 The settings shared by every unit are given below.
 
@@ -49,9 +51,13 @@ Setting                     Value                                     Use
 ``make pnr-<unit>`` (``syn/pnr.mk``) runs the flow for one unit in
 ``$(PNR_BUILD)/<unit>`` (by default ``build/pnr/<unit>``), then
 ``syn/pnr/signoff.tcl`` on its routed result, and fails when any criterion of
-section 6 is missed. ``make pnr`` runs every unit in turn, prints every
-summary and fails if any unit failed. ``FLOW_HOME`` must name the flow, and
-``PNR_CORES`` (default 2) sets its thread count. ``make pnr-ports-<unit>
+section 6 is missed. A unit's folder is cleared first when its RTL,
+constraints or settings differ from those of its last run, because the flow
+rebuilds a step only on newer RTL. ``make pnr`` runs the register block,
+ring, fence table and memory port together, each under 6 GB, then the other
+units one at a time, prints every summary and fails unless every unit passed
+in that run. ``FLOW_HOME`` must name the flow, and ``PNR_CORES`` (by default
+the machine's core count) sets the thread count of each unit. ``make pnr-ports-<unit>
 SLACK_PORTS=<pattern>`` (``syn/pnr/port_slack.tcl``) re-times a routed unit
 against the present SDC and fails on any negative slack through the named
 ports or in the whole unit, at WC or BC. Both scripts take their worst paths
@@ -72,15 +78,18 @@ Layout units
 A unit past about 40,000 cells is laid out at a reduced build size, to keep
 the flow's memory within one machine. The units are given below, with the
 full-size cell count of ``make synth-<unit>`` and the laid-out count of the
-flow's synthesis step (``pnr-l1``, ``pnr-pool``).
+flow's synthesis step (``pnr-l1``, ``pnr-pool``). The fence table has no
+synthesis run of its own, because ``make synth-top`` maps it with the top,
+so its count is that of the flow's synthesis step (``pnr-fence``).
 
 ======  ======================  =========  ===========================================  ==============================================
 Unit    Top module              Full size  Laid out                                     Paths left out
 ======  ======================  =========  ===========================================  ==============================================
-regs    ``sst_regs``            7,084      full size (16 cores, 4 slices, 8 walkers)    none
+regs    ``sst_regs``            7,118      full size (16 cores, 4 slices, 8 walkers)    none
 ring    ``sst_shootdown_ring``  18,018     4 cores, 1 slice                             arrival order over 16 issuers, 11 stages
-axi     ``sst_axi_port``        9,730      full size (8 walkers)                        none
-xbar    ``sst_xbar``            151,794    4 cores, 1 slice                             grouped arbiter over 32 L1s
+fence   ``sst_fence_table``     9,091      full size (16 issuers, flow synthesis)       none
+axi     ``sst_axi_port``        9,974      full size (8 walkers)                        none
+xbar    ``sst_xbar``            152,376    4 cores, 1 slice                             grouped arbiter over 32 L1s
 l1      ``sst_l1_tlb``          70,752     1 slice port, 12 entries (28,635 cells)      four slice ports, 48-entry compares with
                                                                                         their hit reductions and response select
 pool    ``sst_walker_pool``     192,874    1 slice, 2 walkers, walk caches of 8, 8      ready offer over four slices, compares
@@ -166,7 +175,13 @@ unit ports (``cfg*``, ``regs_*``, ``ring_*``,          30 %     1.5 %    70 %   
 ``slice_*``, ``pool_*``, ``axi_*``, ...)
 ``rst_n`` of a unit                                    30 %     1.5 %    n/a      n/a      from the reset synchronizer flop
 ``table_*``                                            30 %     1.5 %    n/a      n/a      from a fence-table flop in the top
-``table_l1_desc_arrive``, ``table_l1_desc_overwrite``  40 %     1.5 %    n/a      n/a      ring 30 %, top decode 10 %, L1 60 %
+``table_l1_desc_arrive``, ``table_l1_desc_overwrite``  40 %     1.5 %    n/a      n/a      ring 19 %, top decode 21 %, L1 60 %
+``ring_l1_msg*``                                       30 %     1.5 %    81 %     0 %      ring 19 % to the fence table, L1 input as
+                                                                                           flop-driven
+``arrive_*`` (fence table)                             19 %     1.5 %    n/a      n/a      ring 19 %, top decode 21 %, L1 60 %
+``retire`` (fence table)                               30 %     1.5 %    n/a      n/a      from a ring flop
+``desc_*`` (fence table)                               n/a      n/a      70 %     0 %      from a fence-table flop
+``desc_arrive``, ``desc_overwrite`` (fence table)      n/a      n/a      60 %     0 %      ring 19 %, top decode 21 %, L1 60 %
 ``xbar_slice_*``, ``xbar_l1_req_ready``                75 %     1.5 %    25 %     0 %      L1 30 %, crossbar 45 %, slice 25 %
 ``xbar_l1_land*``                                      65 %     1.5 %    35 %     0 %      slice 30 %, crossbar 35 %, L1 35 %
 ``pool_axi_mark``                                      65 %     1.5 %    35 %     0 %      ring 30 %, pool 35 %, port 35 %
@@ -182,7 +197,16 @@ The fence table shared by the two L1s of a core sits in the top. The L1
 receives its active bits, descriptors and evicted descriptor
 (``table_l1_desc_active``, ``table_l1_desc_fence``, ``table_l1_desc_evict``)
 from the table's flops. The arrival and overwrite bits are decoded in the top
-from the ring message in the cycle it reaches the node of the L1 pair.
+from the ring message in the cycle it reaches the node of the L1 pair. The
+table is laid out alone (``pnr-fence``), so that decode is an
+input-to-output path of the unit. Its hold check needs about 112 ps of delay
+at BC (the 1.5 % input minimum with the skew allowance at both ports), and
+that delay takes about 2.5 times as long at WC. A 10 % share leaves 100 ps
+for setup at WC after the two allowances, and at 20 % the hold repair
+stopped 5.7 ps short. The ring drives the message from a stage flop through
+a short path, with 254.7 ps of setup slack on ``ring_l1_msg_valid`` at 19 %
+before placement (``synth-ring``), so the decode takes 21 % and the L1 keeps
+its 60 %.
 
 A unit port is driven or received by a flop on the unit's own clock tree, so a
 unit laid out alone measures its port delays from the clock arrival at its
@@ -262,7 +286,7 @@ because the 4 KiB bank passes it to ``scan_valid`` through a path shorter
 than the two allowances and minimums at its ends: its routed run 5 misses
 hold at BC there by 3.4 ps with 1.5 % (``pnr-bank``) and meets it by 9.1 ps
 with 2 % (``pnr-ports-bank``), and the core's scan row outputs keep 30.0 ps
-of hold at BC (``pnr-ports-slice``).
+of hold at BC (``pnr-ports-slice`` on the core's run 4).
 Bank outputs hold for 1.5 % (1 % for ``fill_way_used``), the input minimum
 of the slice core, so both sides of the boundary cover the skew allowance.
 The scan outputs carry 30 %, because the routed 4 KiB bank meets a 5 % share
@@ -284,9 +308,9 @@ Five bank ports give the slice core 5 % more than the budget rule above,
 because the routed slice core misses setup at WC on them with the rule's
 shares (``pnr-slice``, run 3 for the first four and run 4 for ``hit_way``),
 and the bank's compare and select fit the smaller share. Re-timed against
-these shares with ``make pnr-ports-slice``, the routed core of run 4 meets
-every path at both corners, with 29.1 ps of setup slack at WC from the MSHR's
-fill way reference to ``slice_bank_fill_way_forced``. The shares by the rule
+these shares with ``make pnr-ports-slice``, the routed core of run 4 met
+every path at both corners, and the core's run 5, laid out with them, passes
+its own sign-off with 22.2 ps of setup slack at WC (``pnr-slice``). The shares by the rule
 (before) and the present ones (after) are listed below with the routed WC
 setup slack of each side on the port, the core's at both shares and the
 bank's at the present one (``pnr-ports-bank``). The first four rows are of
@@ -303,8 +327,9 @@ Port (bank side)            Share before  Share after  Core before  Core after  
 ``hit_way`` (out)           10 %          15 %         -3.7 ps      121.3 ps    299.4 ps
 ==========================  ============  ===========  ===========  ==========  ===========
 
-The 2 MiB bank has the same ports and budgets, with which its run 3 is laid
-out (``pnr-bank2m``).
+The 2 MiB bank has the same ports and budgets. Its run 3 was laid out before
+the hit way and scan row shares were moved, and meets the present ones when
+re-timed (``pnr-ports-bank2m``).
 
 Floorplans
 ==========
@@ -319,8 +344,9 @@ section 7.
 Unit    Floorplan         Core margin  Pin layers  Die (um)       Core util.  Target
 ======  ================  ===========  ==========  =============  ==========  ==============
 regs    40 % utilization  2 um         M4 and M5   57.8 x 57.8    45.6 %      ``pnr-regs``
-ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    26.9 %      ``pnr-ring``
-axi     40 % utilization  2 um         M4 and M5   67.0 x 67.0    44.9 %      ``pnr-axi``
+ring    60 x 60 um die    2 um         M4 and M5   60.0 x 60.0    27.1 %      ``pnr-ring``
+fence   60 x 60 um die    2 um         M4 to M7    60.0 x 60.0    54.3 %      ``pnr-fence``
+axi     40 % utilization  2 um         M4 and M5   67.7 x 67.7    45.0 %      ``pnr-axi``
 xbar    150 x 150 um die  2 um         M4 to M7    150.0 x 150.0  9.1 %       ``pnr-xbar``
 l1      40 % utilization  2 um         M4 and M5   103.9 x 103.9  45.7 %      ``pnr-l1``
 pool    40 % utilization  2 um         M4 and M5   131.0 x 131.0  42.6 %      ``pnr-pool``
@@ -375,7 +401,8 @@ reference flop), and its read data sets the core's worst path to ``slice_bank_in
 The clock tree and the margins by which the CTS and global-route steps
 repair setup and hold past zero are given below for each unit. The hold
 margin is 10 ps in ``syn/pnr/common.mk`` unless the unit's config sets its
-own, and the crossbar's buffer cap is set in ``repair_limit.tcl``.
+own, and the buffer cap of the crossbar and the fence table is raised by
+``syn/pnr/repair_limit.tcl``.
 
 ======  ===================  ============  ===========  ===========
 Unit    Clock tree           Setup margin  Hold margin  Buffer cap
@@ -389,6 +416,7 @@ bank    stock                20 ps         20 ps        20 %
 bank2m  stock                20 ps         20 ps        20 %
 slice   one leaf per macro   20 ps         20 ps        20 %
 xbar    stock                25 ps         30 ps        50 %
+fence   stock                0 ps          10 ps        50 %
 ======  ===================  ============  ===========  ===========
 
 The 10 ps hold margin covers the few ps by which the repair's parasitic
@@ -421,8 +449,11 @@ The clock trees below were measured with ``report_clock_latency`` over every
 register clock pin on the routed result, or for the full-size ring (run 1) on
 its global-route result with the placement estimate. The early and late
 columns give the reference flop's arrival for hold and for setup checks, and
-every figure is in ps. The L1 and pool rows are from run 3, because the
-clock trees of their standing runs (L1 run 6, pool run 6) were not measured.
+every figure is in ps. The register block row is from run 1 and the L1 and
+pool rows from run 3, because the clock trees of their standing runs
+(register block run 4, L1 run 6, pool run 6) were not measured, nor were
+those of the ring (run 3), fence table (run 1), memory port (run 4),
+crossbar (run 7) and slice core (run 5).
 
 ====  ===  ======  ======  =======  ========  =======  ======  ======  =======  ========  =======  ============
 Unit  Run  WC min  WC max  WC skew  WC early  WC late  BC min  BC max  BC skew  BC early  BC late  Target
@@ -435,7 +466,8 @@ l1    3    201.9   235.3   33.4     215.4     228.9    123.3   149.3   26.0     
 pool  3    220.2   262.6   42.4     233.5     250.1    138.4   169.4   31.1     147.2     157.4    ``pnr-pool``
 ====  ===  ======  ======  =======  ========  =======  ======  ======  =======  ========  =======  ============
 
-Every flop lies within the allowance of the reference flop. The widest gap
+In every run measured, every flop lies within the allowance of the
+reference flop. The widest gap
 is 54.1 ps, from the early reference arrival to the latest flop of the
 full-size ring at WC (``pnr-ring``, run 1).
 
@@ -468,8 +500,9 @@ flow's own step logs.
 Results
 =======
 
-Every unit passes every criterion, the slice core as its routed run
-re-timed against the moved bank shares (section 3.2). The run that stands for each unit is
+Every unit but the crossbar passes every criterion, the 4 KiB and 2 MiB
+banks as their routed runs re-timed against the moved bank shares (section
+3.2). The crossbar's run 7 misses hold at BC (section 8). The run that stands for each unit is
 given below, one row per corner, with slacks in ps. Every figure was printed
 by the named make target. Cells exclude fillers, tap cells and decaps, and
 the area includes every placed cell. Every run listed routes every net with
@@ -480,12 +513,14 @@ Unit    Run  Corner  Cells   Area (um2)  Setup   Setup TNS  Hold   Hold TNS  Rec
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
 regs    4    WC      9,417   1,309.4     410.6   0.0        59.9    0.0       1,295.0   59.9     757 s      3.8 GB       ``pnr-regs``
 regs    4    BC      9,417   1,309.4     550.4   0.0        6.1     0.0       1,501.8   12.3     757 s      3.8 GB       ``pnr-regs``
-ring    2    WC      6,668   837.5       423.2   0.0        65.3   0.0       1,199.7   94.6     3,673 s    3.1 GB       ``pnr-ring``
-ring    2    BC      6,668   837.5       564.7   0.0        2.3    0.0       1,439.4   19.9     3,673 s    3.1 GB       ``pnr-ring``
-axi     3    WC      12,371  1,769.6     329.1   0.0        59.0   0.0       1,420.8   82.1     6,944 s    4.3 GB       ``pnr-axi``
-axi     3    BC      12,371  1,769.6     543.8   0.0        3.2    0.0       1,564.0   10.7     6,944 s    4.3 GB       ``pnr-axi``
-xbar    6    WC      20,554  1,933.5     49.9    0.0        98.5   0.0       1,486.2   98.5     2,168 s    13.6 GB      ``pnr-xbar``
-xbar    6    BC      20,554  1,933.5     363.1   0.0        6.1    0.0       1,586.6   24.5     2,168 s    13.6 GB      ``pnr-xbar``
+ring    3    WC      6,756   843.5       139.9   0.0        67.6   0.0       1,181.4   76.0     2,214 s    4.7 GB       ``pnr-ring``
+ring    3    BC      6,756   843.5       282.5   0.0        7.5    0.0       1,431.9   10.7     2,214 s    4.7 GB       ``pnr-ring``
+fence   1    WC      14,222  1,689.1     1.5     0.0        57.7   0.0       1,500.1   74.5     3,362 s    5.5 GB       ``pnr-fence``
+fence   1    BC      14,222  1,689.1     195.0   0.0        1.1    0.0       1,592.9   13.1     3,362 s    5.5 GB       ``pnr-fence``
+axi     4    WC      12,472  1,817.9     314.6   0.0        53.2   0.0       1,416.3   71.8     4,039 s    5.8 GB       ``pnr-axi``
+axi     4    BC      12,472  1,817.9     540.8   0.0        1.9    0.0       1,554.5   12.3     4,039 s    5.8 GB       ``pnr-axi``
+xbar    7    WC      21,175  1,944.0     46.0    0.0        107.3  0.0       1,457.0   123.7    5,177 s    14.9 GB      ``pnr-xbar``
+xbar    7    BC      21,175  1,944.0     349.4   0.0        -10.1  -29.2     1,572.0   36.0     5,177 s    14.9 GB      ``pnr-xbar``
 l1      6    WC      34,233  4,547.2     49.4    0.0        74.4   0.0       1,031.6   124.0    3,183 s    12.0 GB      ``pnr-l1``
 l1      6    BC      34,233  4,547.2     327.4   0.0        11.5   0.0       1,365.9   32.1     3,183 s    12.0 GB      ``pnr-l1``
 pool    6    WC      45,479  6,843.8     190.5   0.0        75.4   0.0       1,204.6   102.5    3,687 s    16.7 GB      ``pnr-pool``
@@ -494,30 +529,43 @@ bank    5    WC      56,157  13,554.8    8.4     0.0        71.2   0.0       971
 bank    5    BC      56,157  13,554.8    311.7   0.0        9.1    0.0       1,309.3   31.5     6,936 s    21.9 GB      ``pnr-ports-bank``
 bank2m  3    WC      20,810  3,903.2     177.9   0.0        66.0    0.0       1,101.0   77.4     2,323 s    7.5 GB       ``pnr-bank2m``
 bank2m  3    BC      20,810  3,903.2     327.4   0.0        10.4    0.0       1,406.5   17.0     2,323 s    7.5 GB       ``pnr-bank2m``
-slice   4    WC      49,151  12,888.8    29.1    0.0        64.5   0.0       984.1     158.0    4,285 s    19.6 GB      ``pnr-ports-slice``
-slice   4    BC      49,151  12,888.8    141.8   0.0        5.7    0.0       1,378.1   41.6     4,285 s    19.6 GB      ``pnr-ports-slice``
+slice   5    WC      49,200  12,891.4    22.2    0.0        70.7   0.0       1,030.2   136.0    7,635 s    19.4 GB      ``pnr-slice``
+slice   5    BC      49,200  12,891.4    132.1   0.0        7.0    0.0       1,380.2   35.7     7,635 s    19.4 GB      ``pnr-slice``
 ======  ===  ======  ======  ==========  ======  =========  =====  ========  ========  =======  =========  ===========  ==============
 
-The slice core's and the 4 KiB bank's figures are those of their routed runs
-re-timed against the present bank shares by ``make pnr-ports-slice`` and
-``make pnr-ports-bank`` (section 3.2), and the 2 MiB bank's run 3 meets them
-too (``pnr-ports-bank2m``). Against the shares they were built with, each
-routes every net with no router violation, and the core's own sign-off
-(``pnr-slice``) misses setup at WC by 3.7 ps on ``bank_slice_hit_way`` and
-the bank's (``pnr-bank``) misses hold at BC by 3.4 ps from ``scan_row`` to
-``scan_valid``. Flow time is the sum of the flow's step times on a shared
-machine, with two to eight threads. The register block's run 4 and the 2 MiB
-bank's run 3 ran with four threads, and the L1's run 6, the walker pool's
-run 6, the slice core's run 4 and the 4 KiB bank's run 5 with eight, on a machine shared with simulation
-and synthesis.
+The 4 KiB bank's figures are those of its routed run re-timed against the
+present bank shares by ``make pnr-ports-bank`` (section 3.2), and the 2 MiB
+bank's run 3 meets them too (``pnr-ports-bank2m``). Against the shares it
+was built with, the 4 KiB bank routes every net with no router violation,
+and its own sign-off (``pnr-bank``) misses hold at BC by 3.4 ps from
+``scan_row`` to ``scan_valid``. The slice core's run 5 was made with the
+present shares and passes its own sign-off. Flow time is the sum of the
+flow's step times on a shared machine, with two to eight threads. The
+register block's run 4 and the 2 MiB bank's run 3 ran with four threads,
+and the other runs with eight. The ring's run 3, the fence table's run 1,
+the memory port's run 4, the crossbar's run 7 and the slice core's run 5
+shared the machine with each other, with synthesis and with a CI run.
 
 On the APB and AXI outputs, the receivers' 2 % hold margin holds with the
 75 ps allowance on top, by 18.5 ps at BC and 181.7 ps at WC on
 ``s_apb_pslverr`` (``pnr-regs``, run 2; not measured on run 4) and by 5.5 ps at BC and 152.1 ps at WC on
-``m_axi_awaddr`` (``pnr-axi``), from ``report_checks`` run by hand.
+``m_axi_awaddr`` (``pnr-axi``, run 3; not measured on run 4), from
+``report_checks`` run by hand.
 
 Misses
 ======
 
-No unit is listed as a miss.
+The crossbar's run 7, the first on the present RTL, misses hold at BC by
+10.1 ps (TNS -29.2 ps) on input-to-output paths of the response lanes, the
+worst from ``slice_xbar_cpl[186]`` to ``xbar_l1_land[1612]``, so ``make
+pnr-xbar`` fails. Its global-route repair left 30.4 ps of hold slack at BC
+on every path, and the routed extraction took about 40 ps of it on these
+paths, against 16 to 19 ps in earlier runs (``syn/pnr/xbar/config.mk``). Its WC setup slack is 46.0 ps. The
+unit has 7,789 signal ports at this size, 290 more than run 6 with the
+package's wider request and completion types. A larger hold margin was not
+tried. Run 6, of the release 1.0 RTL, passed.
+
+The 4 KiB and 2 MiB banks have not been laid out again with the present
+bank shares (section 1), so ``make pnr-bank`` and ``make pnr-bank2m`` are
+untested with the present constraints.
 

@@ -135,7 +135,7 @@ The targets are listed below.
 | `model` | both Murphi models with rumur (outside CI) |
 | `top-seeds` | the listed top-level runs on the seeds of `SEEDS` (outside CI) |
 | `synth-<unit>`, `synth-top`, `synth` | units regs, ring, axi, xbar, l1, pool and slice, and the top, synthesized to ASAP7 and timed with OpenSTA (outside CI) |
-| `pnr-<unit>`, `pnr` | units regs, ring, axi, xbar, l1, pool, bank, bank2m and slice laid out with the stock OpenROAD flow (outside CI) |
+| `pnr-<unit>`, `pnr` | units regs, ring, fence, axi, xbar, l1, pool, bank, bank2m and slice laid out with the stock OpenROAD flow (outside CI) |
 | `pnr-ports-<unit> SLACK_PORTS=<pattern>` | re-times a finished layout against the present SDC: worst paths through the named ports and of the whole unit at both corners |
 | `netlist-synth` | the small build synthesized flat to ASAP7 cells (outside CI) |
 | `netlist-test` | the top-level test `regs_domains` on that netlist in Verilator (outside CI) |
@@ -193,15 +193,15 @@ in ps and area in um2. The shootdown and L2-hit figures of the odd build (10 cor
 | Acknowledgment, two issuers, two slices, nodes done within 3 cycles, PDR | 64 cycles | proved within 9 cycles, one cycle after the last done and lap end | `formal-ring_ack` |
 | Acknowledgment by fence type, slice sweep done within 130 cycles | 64 and 300 cycles | proved at 135 and 139 cycles by ASID, 9 and 13 for every other type (two and four issuers) | `formal-ring_asid`, `formal-ring_four` |
 | Acknowledgment, four issuers, any done latency | - | proved: every node visited and the lap ended within a fixed bound, acknowledgment one cycle after the later of the last done and the lap end | `formal-ring_any_done` |
-| Line coverage of the shipped RTL | 90 % | 99.3 % (1,867 of 1,880) | `make coverage` |
-| Branch coverage of the shipped RTL | 90 % | 99.8 % (627 of 628) | `make coverage` |
+| Line coverage of the shipped RTL | 90 % | 99.3 % (1,870 of 1,883) | `make coverage` |
+| Branch coverage of the shipped RTL | 90 % | 99.8 % (629 of 630) | `make coverage` |
 | Test-plan cover points | every point hit | 139 of 139 | `make coverage` |
 | Mutants | 30 rows, at most two waived | 75 of 75 killed, none waived (33 control, 42 data) | `make mutants` (`mutant-<id>`) |
 | Walks against Spike | addresses and trap causes match | 1,824 touches (675 translated, 1,149 trapped), Svnapot and Svpbmt in both stages included, with no mismatch; 118 of 118 PTE and NAPOT-region read-backs matched | `make spike` |
-| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 274 passed, 0 failed; `make ci` 1,588 s wall, 11,849 CPU s, beside a netlist synthesis | `.ci/run` |
-| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7084 cells, 1101.7 um2; setup in2reg 874.1, reg2reg 1814.7, reg2out 607.6; hold WC 51.3, BC -1.3 | `synth-regs` |
-| Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 455.8; hold WC 52.0, BC 35.2 | `synth-ring` |
-| Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9730 cells, 1541.4 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 46.1, BC -2.8 | `synth-axi` |
+| CI | half an hour (aim) | last `.ci/run`, clean clone, empty HOME, 8-core machine: 274 passed, 0 failed; `make ci` 6,687 s wall and 22,899 CPU s beside three layouts and four synthesis runs (the run before, beside one netlist synthesis, took 1,588 s and 11,849 CPU s) | `.ci/run` |
+| Synthesis, regs | setup slack at least 250 ps, hold slack at least 0 | 7118 cells, 1104.2 um2; setup in2reg 874.1, reg2reg 1815.0, reg2out 607.6; hold WC 69.7, BC 7.0 | `synth-regs` |
+| Synthesis, ring | setup slack at least 250 ps, hold slack at least 0 | 18018 cells, 2602.7 um2; setup in2reg 938.9, reg2reg 997.4, reg2out 254.7 (on `ring_l1_msg_valid`, whose share is 19 %); hold WC 52.0, BC 35.2 | `synth-ring` |
+| Synthesis, axi | setup slack at least 250 ps, hold slack at least 0 | 9974 cells, 1559.2 um2; setup in2reg 509.5, reg2reg 1857.1, reg2out 542.3; hold WC 55.5, BC 9.7 | `synth-axi` |
 | Synthesis, xbar | setup slack at least 250 ps, hold slack at least 0 | 152376 cells, 18207.9 um2; setup in2reg 1117.1, reg2reg 1817.1, reg2out 1202.2, in2out 425.3; hold WC 79.7, BC 37.0 | `synth-xbar` |
 | Synthesis, l1 | setup slack at least 250 ps, hold slack at least 0 | 70752 cells, 9542.2 um2, 9,166 flops before mapping (10,316 in release 1.0); setup in2reg 268.0, reg2reg 708.0, reg2out 301.2; every input but `rst_n` has a delay; hold WC 65.2, BC 36.7 | `synth-l1` |
 | Synthesis, pool | setup slack at least 250 ps, hold slack at least 0 | 192874 cells, 28699.3 um2; setup in2reg 547.5, reg2reg 655.2, reg2out 591.8, in2out 329.0; hold WC 24.4, BC 29.7 | `synth-pool` |
@@ -226,7 +226,11 @@ the interface specification. `synth-top` times every unit by the timing
 models of its own run and the crossbar by its mapped netlist, and leaves the
 reset recovery of the top's own flops untimed, as the unit runs do. The L1
 flop counts of `synth-l1` are taken before mapping from its per-module table. The netlist
-checks (`netlist-*`) ran on a netlist of the present RTL. The `make model` figures
+checks (`netlist-*`) ran on a netlist of the RTL before the crossbar's
+round-robin mask was rebuilt per group, and were not run again. The
+register block's APB and the memory port's AXI outputs are buffered after
+mapping, because their receivers' 2 % hold margin exceeds a flop's
+clock-to-q at the fast corner. The `make model` figures
 are from its last run, and the message model does not describe the
 draining reads and held A/D writes of the memory port.
 
@@ -238,28 +242,32 @@ draining reads and held A/D writes of the memory port.
 allowance on every port delay. A unit passes when every net is routed, the
 router reports no DRC violation, setup, hold, recovery and removal have no
 negative slack at both corners, and every port has a minimum and a maximum
-delay. The ring, crossbar, L1 and walker pool are laid out at reduced sizes
-through parameters that the top never sets, and the slice in parts: its 4 KiB
-bank and its core without banks at reduced sizes and its 2 MiB bank at full
+delay. `make pnr` lays out every unit: the register block, ring, fence table
+and memory port together, then the 2 MiB bank, L1, crossbar, walker pool,
+slice core and 4 KiB bank one at a time, each flow with as many threads as
+the machine has cores (`PNR_CORES`). It needs about 22 GB of memory for the
+largest unit and fails unless every unit passes in that run. The block is
+laid out unit by unit, because it is far past 40,000 cells. The ring,
+crossbar, L1 and walker pool are laid out at reduced sizes through
+parameters that the top never sets, and the slice in parts: its 4 KiB bank
+and its core without banks at reduced sizes and its 2 MiB bank at full size.
+The fence table of an L1 pair, which sits in the top, is laid out at full
 size. The configs are described in the physical design document
 (`doc/physical.rst`). The table below gives the run that stands for each
-unit. Every unit passes, the slice core and the 4 KiB bank as their routed
-runs re-timed against the bank shares moved after them (`pnr-ports-slice`,
-`pnr-ports-bank`), which the 2 MiB bank's run also meets
-(`pnr-ports-bank2m`). The ring, axi and xbar rows are of the release 1.0 RTL
-(section 5). Slacks are in ps and area in um2.
+unit. Slacks are in ps and area in um2.
 
 | Unit | Run | Size | Cells | Area | WC setup | WC hold | BC setup | BC hold | DRC | Result | Target |
 |------|----:|------|------:|-----:|---------:|--------:|---------:|--------:|----:|--------|--------|
 | regs | 4 | full | 9417 | 1309.4 | 410.6 | 59.9 | 550.4 | 6.1 | 0 | passed | `pnr-regs` |
-| axi | 3 | full | 12371 | 1769.6 | 329.1 | 59.0 | 543.8 | 3.2 | 0 | passed | `pnr-axi` |
-| ring | 2 | 4 cores, 1 slice | 6668 | 837.5 | 423.2 | 65.3 | 564.7 | 2.3 | 0 | passed | `pnr-ring` |
-| xbar | 6 | 4 cores, 1 slice | 20554 | 1933.5 | 49.9 | 98.5 | 363.1 | 6.1 | 0 | passed | `pnr-xbar` |
+| ring | 3 | 4 cores, 1 slice | 6756 | 843.5 | 139.9 | 67.6 | 282.5 | 7.5 | 0 | passed | `pnr-ring` |
+| fence | 1 | full | 14222 | 1689.1 | 1.5 | 57.7 | 195.0 | 1.1 | 0 | passed | `pnr-fence` |
+| axi | 4 | full | 12472 | 1817.9 | 314.6 | 53.2 | 540.8 | 1.9 | 0 | passed | `pnr-axi` |
+| xbar | 7 | 4 cores, 1 slice | 21175 | 1944.0 | 46.0 | 107.3 | 349.4 | -10.1 | 0 | failed: hold at BC -10.1 ps (TNS -29.2 ps) from `slice_xbar_cpl[186]` to `xbar_l1_land[1612]` (section 5) | `pnr-xbar` |
 | pool | 6 | 1 slice, 2 walkers, walk caches of 8, 8 and 4 entries | 45479 | 6843.8 | 190.5 | 75.4 | 475.5 | 17.5 | 0 | passed | `pnr-pool` |
 | l1 | 6 | one slice port, 12 entries | 34233 | 4547.2 | 49.4 | 74.4 | 327.4 | 11.5 | 0 | passed | `pnr-l1` |
 | bank | 5 | 4 KiB bank, 4 context-table entries, 24 macros | 56157 | 13554.8 | 8.4 | 71.2 | 311.7 | 9.1 | 0 | passed, re-timed against the present shares; its own sign-off against the shares it was built with missed hold at BC by 3.4 ps from `scan_row` to `scan_valid` | `pnr-bank`, `pnr-ports-bank` |
-| bank2m | 3 | 2 MiB bank, full size, 16 macros | 20810 | 3903.2 | 177.9 | 66.0 | 327.4 | 10.4 | 0 | passed | `pnr-bank2m` |
-| slice | 4 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 49151 | 12888.8 | 29.1 | 64.5 | 141.8 | 5.7 | 0 | passed, re-timed against the present shares; its own sign-off against the shares it was built with missed setup at WC by 3.7 ps on `bank_slice_hit_way` | `pnr-slice`, `pnr-ports-slice` |
+| bank2m | 3 | 2 MiB bank, full size, 16 macros | 20810 | 3903.2 | 177.9 | 66.0 | 327.4 | 10.4 | 0 | passed, meets the present shares when re-timed | `pnr-bank2m`, `pnr-ports-bank2m` |
+| slice | 5 | slice core, 8 context-table entries, 4 MSHRs, 4 fence issuers | 49200 | 12891.4 | 22.2 | 70.7 | 132.1 | 7.0 | 0 | passed | `pnr-slice` |
 
 ## 5. Known issues
 
@@ -273,18 +281,20 @@ below, each with its reason.
 
 - The 40-cycle L2-hit bound holds only for a miss whose L1 has no other request waiting for the same slice, because with one lookup per slice per cycle the second to fourth miss of one L1 at one slice can wait longer (the specification's general bound is 40 cycles per earlier waiting request of that L1).
 - The 64- and 300-cycle shootdown bounds hold only for A/D write responses within 8 and 244 cycles of `AWVALID`, because a fence that finds a covered A/D write already on the bus waits for its write response, and the tests excuse such a fence from the bound and print how many were excused, for every memory type of the table page (`pbmt_ad_write_bound` holds IO write responses for 80 cycles).
-- Before placement `s_apb_pslverr` misses the 2 % hold margin of the APB receiver by 1.3 ps at BC (`synth-regs`) and the AW and W outputs miss it by 2.8 ps (`synth-axi`), and only the laid-out units meet it, by 18.5 ps (`pnr-regs`, run 2, not measured on run 4) and 5.5 ps (`pnr-axi`).
 - Sharing the fence descriptors of an L1 pair saves 585 flops per core (about 9,400 in the default build, `synth-l1` and `synth-top`), not the architecture's estimate of about 1,750 per core, because the table removes 1,616 flops per core while its evicted-descriptor register adds 99 and the NAPOT, PBMT and table-page fields and the evicted-descriptor watch add 466 to each L1.
 - The 1 GiB and 512 GiB banks are not laid out, because they are the same module as the 2 MiB bank with 16 sets.
 - The ring, crossbar, walker pool, L1, 4 KiB bank and slice core are laid out at reduced sizes only, because units past 40,000 cells are laid out so and the ring's full-size detailed routing outgrew the machine (`pnr-ring`, stopped at 9.3 GB), so the pool's full-size walk-cache compare (`synth-pool`) and the L1's 48-entry compare, select and fill paths (`synth-l1`, 268.0 ps) are timed before placement only.
-- The ring, memory port and crossbar layouts (section 4) are of the release 1.0 RTL, because the memory port's AxCACHE and the package's wider request, completion and fence types came after them, so on the present RTL these three units are timed before placement only (`synth-ring`, `synth-axi`, `synth-xbar`).
+- `make pnr` fails, because the crossbar's layout misses hold at BC by 10.1 ps (TNS -29.2 ps) on input-to-output paths of its response lanes, the worst from `slice_xbar_cpl[186]` to `xbar_l1_land[1612]` (`pnr-xbar`, run 7, the first on the present RTL). Its global-route repair left 30.4 ps of hold slack, and the routed extraction took about 40 ps of it on these paths; a larger hold margin was not tried. Run 6, of the release 1.0 RTL, passed.
+- `make pnr` has not been run as a whole on the present tree. Its units were run separately by `make pnr-<unit>`, several at once: the ring, fence table, memory port, crossbar and slice core on the present RTL and constraints (section 4). The register block, L1 and walker pool runs are older, from the present RTL with no constraint or setting of theirs changed since, and were not run again.
+- The 4 KiB bank's and the 2 MiB bank's layouts were made with the bank shares before two of them were moved. Against the present shares they are checked only by re-timing (`pnr-ports-bank`, `pnr-ports-bank2m`), and `make pnr-bank` and `make pnr-bank2m` have not been run with the present constraints, because their detailed routing needs up to 22 GB and was not run beside the other layouts. Against the shares it was built with, the 4 KiB bank's own sign-off missed hold at BC by 3.4 ps from `scan_row` to `scan_valid`.
+- The fence table meets WC setup by 1.5 ps and BC hold by 1.1 ps (`pnr-fence`), because its arrival decode, an input-to-output path of the unit, needs about 112 ps of hold delay at BC within a 21 % share.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
 - The netlist checks run on the small build only, and `netlist-test` runs one top-level test (`regs_domains`), because the flat small netlist alone takes 85 minutes to synthesize beside other work (`netlist-synth`) and 7.1 GB and 12 minutes to verilate (`netlist-test`).
 - `netlist-xstart` sees only flops that reach a control output while the block idles, and copies of the netlist with the reset of the AW valid or `s_apb_pready` flop removed failed it only before the first clock edge, because reset logic loads both flops at the first edge in reset.
 - The acknowledgment bound is proved for two and four issuers only, with the node done latencies assumed, so builds with more issuers than the four ring slots, where a fence can wait for slot waves, rely on the assertions of `sst_shootdown_ring_checker` in simulation.
 - No top-level build has two slices, and no bench has 16 cores with 3 slices, because a top-level build of its own compiles the whole block again, so two slices run only in the crossbar, ring and register unit benches.
-- The CPU time of `make ci` depends on the machine's load, so the figure of one run is not a bound. With a layout sharing the machine for part of the run, `.ci/run` took 10,433 and 11,070 CPU s for 173 and 175 checks.
+- The CPU time of `make ci` depends on the machine's load, so the figure of one run is not a bound. With a layout sharing the machine for part of the run, `.ci/run` took 10,433 and 11,070 CPU s for 173 and 175 checks, and 22,899 CPU s for 274 checks with three layouts and four synthesis runs sharing the 8 cores throughout (load average about 28).
 - Top-level tests run one seed each in CI; `make top-seeds` ran the 137 runs of release 1.0 on four further seeds (7001 to 7004) outside CI, and all 548 passed, but of the runs added since only the 21 small-build runs of the fence and walk tests (`os_host`, `os_nested`, the 15 `ring_*` tests, `slice_walk_result_in_arrival_cycle`, `l1_drain_in_arrival_cycle`, `fence_type_precision` and `pbmt_ad_write_bound`) were run on three further seeds (9301 to 9303, `TOP_SEED`), and all 63 passed.
 - A merged request whose answer the walk did not decide (a load or fetch merged into a walk whose VS-stage A/D write the G stage denied, for example) is sent to the slice again with its own access type, which costs one more L2 round trip and usually a walk.
 - A fence stream of a request's own address space drops it at every fence, because the walker pool marks a walk, and an overwritten descriptor drops a request, when the fence covers the request's widest possible leaf (1 GiB for an Sv39 first stage and for a G-stage-only request over Sv39x4, 512 GiB otherwise) in its context, not only when it covers the result. A load whose walk outlives the fence period of such a stream (its own VMID, ASID or all VS-stage translations of its VM, addresses in the same 1 GiB or 512 GiB range, all G-stage translations, or a GPA fence of its VMID or of all VMIDs) therefore completes only once the stream pauses for one walk (`ring_uncovered_fence_stream`, covered phase). Where the fences do cover its translation, a walk that spans one of their acknowledgments cannot be used, so there the wait for a gap is required.
