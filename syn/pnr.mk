@@ -56,11 +56,11 @@ pnr_flow = $(MAKE) --no-print-directory -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Mak
            NUM_CORES=$(PNR_CORES)
 
 # The flow rebuilds a step only when the RTL is newer than its result, so a
-# unit's folder is cleared when its RTL, constraints or settings differ from
-# those of its last run.
+# unit's folder is cleared when its RTL, constraints, settings or step hooks
+# (a unit may use another unit's) differ from those of its last run.
 pnr_inputs = $(addprefix $(CURDIR)/,$(shell cat $(RTL_F)) syn/sst.sdc syn/pnr/unit.sdc \
              syn/pnr/common.mk syn/pnr/repair_limit.tcl \
-             $(sort $(wildcard syn/pnr/$(1)/*)))
+             $(sort $(wildcard syn/pnr/$(1)/* syn/pnr/*/*.tcl)))
 
 $(PNR_CHECKS): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "unknown layout unit $*"; exit 1; }
