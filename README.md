@@ -287,6 +287,7 @@ below, each with its reason.
 - `make pnr` fails, because the crossbar's layout misses hold at BC by 10.1 ps (TNS -29.2 ps) on input-to-output paths of its response lanes, the worst from `slice_xbar_cpl[186]` to `xbar_l1_land[1612]` (`pnr-xbar`, run 7, the first on the present RTL). Its global-route repair left 30.4 ps of hold slack, and the routed extraction took about 40 ps of it on these paths; a larger hold margin was not tried. Run 6, of the release 1.0 RTL, passed.
 - `make pnr` has not been run as a whole on the present tree. Its units were run separately by `make pnr-<unit>`, several at once: the ring, fence table, memory port, crossbar and slice core on the present RTL and constraints (section 4). The register block, L1 and walker pool runs are older, from the present RTL with no constraint or setting of theirs changed since, and were not run again.
 - The 4 KiB bank's and the 2 MiB bank's layouts were made with the bank shares before two of them were moved. Against the present shares they are checked only by re-timing (`pnr-ports-bank`, `pnr-ports-bank2m`), and `make pnr-bank` and `make pnr-bank2m` have not been run with the present constraints, because their detailed routing needs up to 22 GB and was not run beside the other layouts. Against the shares it was built with, the 4 KiB bank's own sign-off missed hold at BC by 3.4 ps from `scan_row` to `scan_valid`.
+- `make synth` has not been run as a whole on the present tree. Every unit's `make synth-<unit>` passes on it except `synth-l1`, whose timing checks passed but whose fast-corner model was still being written when the run was stopped, so `synth-top` and `synth-table` were not run after the crossbar, register block, memory port and ring changes, and the `synth-top` and `synth-l1` rows of section 3 are of the tree before them (the L1's RTL and constraints are unchanged).
 - The fence table meets WC setup by 1.5 ps and BC hold by 1.1 ps (`pnr-fence`), because its arrival decode, an input-to-output path of the unit, needs about 112 ps of hold delay at BC within a 21 % share.
 - The reduced layout sizes are simulated by unit testbenches alone (`unit-l1_12`, `unit-l2_core`, `unit-l2_bank`), because no top-level build has them, and the 12-entry L1 checks use a data port where the layout is of an instruction port.
 - `make synth-top` times the crossbar by its netlist, because its OpenSTA model was not written within an hour, and the unit models carry only the late delay of each arc, so hold between units rests on the minimum port delays of the unit runs, and the whole block is not synthesized in one run.
