@@ -316,7 +316,7 @@ below, each with its reason.
 - `pbmt_ad_write_bound` excuses a fence that covers the store's request key (the hypervisor's GPA fence, or a same-ASID fence in the store's 1 GiB range) from the 64-cycle bound when the A/D write was on the bus at any time between the fence's earliest possible arrival at the walker pool and its acknowledgment, because the testbench cannot see the cycle a fence that waited for a ring slot reached the pool, so that test's check is looser than the specification's rule.
 - The L2 keeps a first-stage NAPOT form in its duplicate tags that no test can observe while the NAPOT piece clear of the invalidation engine exists, because that clear removes every entry the form would add to the row compare, so its mutant survives and is not in the table.
 - `merged_ad_denied_hw_ad_off` reaches its case in a window one or two cycles wide, set by the walk's last steps and the four-cycle APB write, so a change of that timing fails the test until its leads are moved.
-- `fence_type_precision` does not check the GPA type in the L1s and slices or the non-leaf walk-cache entries under the address types, because the specification makes them conservative, nor whether a stage-1 fence on a VMID covers its G-stage-only translations, which the specification does not state.
+- `fence_type_precision` does not check the GPA type in the L1s and slices or the non-leaf walk-cache entries under the address types, because the specification makes them conservative, nor whether a stage-1 fence on a VMID covers its G-stage-only translations, which the specification leaves free.
 - `context_ignored_fields` does not draw `g_mxr` of a request without virtualization, which the specification does not list as ignored, or the G-stage mode code 3, which is never presented, and an L2 hit on another core stands for the same slice, because no port shows which slice a request went to.
 - `ad_retry_limit` checks the rewalk timing of the interface specification only with one request in flight, on every build, so the terms that other traffic adds are not measured.
 - The channel rules of every top-level run leave out the ASID and do not follow fences, and count a store miss that may be sent again as a fill from two cycles after its acceptance, because the L1 is filled without a completion when every waiter is a store that is sent again.
